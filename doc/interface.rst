@@ -1,0 +1,631 @@
+.. ============================================================================
+.. interface.rst
+.. Finfoot-RX interface specification
+.. ============================================================================
+
+==================================
+Finfoot-RX interface specification
+==================================
+
+1 Overview
+==========
+
+Finfoot-RX is the receive DSP of one 106.25 Gb/s PAM4 lane. It takes one word
+of ``SYMBOLS`` six-bit samples every clock from a time-interleaved ADC, trims
+and orders the samples, aligns them to words, equalizes them with an 8-tap FFE
+and a 1-tap speculative DFE, and delivers ``SYMBOLS`` decoded symbols every
+clock to the FEC. A PRBS31 checker and a set of counters watch the output. The
+block has one clock and is programmed over APB4.
+
+This document specifies what is seen at the ports and registers. It gives
+every number format, rounding rule, latency and ordering rule that a model of
+the block needs, and it is the reference from which the C model and the
+testbench are written. Section 10 lists the functions of the plan that are not
+in this release.
+
+The block is built at two sizes from the same source.
+
+.. list-table:: Build sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Layout
+     - Meaning
+   * - ``SYMBOLS``
+     - 128
+     - 16
+     - Symbols per clock
+   * - ``GROUPS``
+     - 8
+     - 8
+     - Sub-ADC groups, ``SYMBOLS/GROUPS`` samples each
+   * - ``MLSE_BLOCKS``
+     - 8
+     - 1
+     - Sliding Viterbi blocks per word (``SYMBOLS/16``)
+
+At the product size the clock is 415.04 MHz (53.125 GBd / 128).
+
+2 Ports
+=======
+
+The top level is ``fr_top``. The APB structs are type parameters
+(``req_t``, ``rsp_t``) with the defaults ``fr_pkg::fr_apb_req_t`` and
+``fr_pkg::fr_apb_rsp_t``. The ports are listed in the following table.
+
+.. list-table:: Ports of fr_top
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asynchronous assert, synchronized release
+   * - ``adc_sample``
+     - in
+     - ``GROUPS x SYMBOLS/GROUPS x 6``
+     - One word of sub-ADC samples every clock (section 4)
+   * - ``pi_code``
+     - out
+     - 7
+     - Phase interpolator code, 128 steps per UI, from a register
+   * - ``rx_valid``
+     - out
+     - 1
+     - Output word valid, from a register. There is no backpressure
+   * - ``rx_data``
+     - out
+     - ``2 x SYMBOLS``
+     - Decoded symbols, from a register (section 6.5)
+   * - ``apb_req``
+     - in
+     - ``req_t``
+     - ``paddr[12:0]``, ``psel``, ``penable``, ``pwrite``, ``pwdata[31:0]``,
+       ``pstrb[3:0]``, ``pprot[2:0]``
+   * - ``apb_rsp``
+     - out
+     - ``rsp_t``
+     - ``prdata[31:0]``, ``pready``, ``pslverr``
+
+``adc_sample`` is the packed type ``fr_pkg::adc_word_t``, indexed
+``[group][sample]``. ``rx_data`` holds symbol ``i`` in bits ``[2i+1:2i]``,
+symbol 0 earliest.
+
+Timing in this document is counted in rising edges of ``clk``. An ADC word is
+*captured at edge t* when it is on ``adc_sample`` at edge ``t``. A register
+write *lands at edge E* when ``psel``, ``penable`` and ``pready`` are high at
+edge ``E``.
+
+3 Reset
+=======
+
+``rst_n`` resets the whole block. Its release passes a two-flop synchronizer.
+While ``rst_n`` is low, and for the first two rising edges after it rises,
+``pready`` is low, ``rx_valid`` is low, ``pi_code`` is 0 and every register
+holds its reset value. No APB transfer completes in that time.
+
+``CTRL.DP_RESET`` holds the datapath in reset while the register file stays
+reachable. It resets to 1, so after ``rst_n`` the datapath waits until
+software clears the bit. While the datapath is in reset the ADC samples are
+ignored, ``rx_valid`` is low, ``pi_code`` holds its value, and the PRBS checker
+returns to seeding. Register values, the shadow, the active set and the
+counters are kept.
+
+- A write that sets ``DP_RESET`` and lands at edge ``E`` puts the datapath in
+  reset at once. Every word in flight is dropped, and ``rx_valid`` is low from
+  edge ``E`` on.
+- A write that clears ``DP_RESET`` and lands at edge ``E`` releases the
+  datapath. The first ADC word accepted is the one captured at edge ``E+3``
+  (``RELEASE_LATENCY``). A read of ``STATUS`` that lands at edge ``E+2`` or
+earlier shows ``DP_IN_RESET`` as 1, and one at ``E+3`` or later shows 0.
+
+On release every state carried from word to word starts from zero: the
+alignment buffer holds zero samples, the FFE history holds zero samples, the
+carried DFE decision and the carried decode decision are 0, and the PRBS
+checker is seeding.
+
+4 AFE interface
+===============
+
+4.1 Word layout and interleave order
+------------------------------------
+
+The AFE delivers every clock ``GROUPS`` groups of ``SYMBOLS/GROUPS`` samples.
+The AFE interleaves its sub-ADCs by a permutation ``pi`` of the groups: sample
+``j`` of group ``g`` holds time slot ``GROUPS*j + pi[g]`` of the word, and time
+slot 0 is the earliest. The block undoes this with the ``ORDER`` register,
+which must hold the same permutation. Slot ``GROUPS*j + ORDER[g]`` of the
+ordered word takes sample ``j`` of group ``g``.
+
+Samples are 6-bit two's complement.
+
+4.2 Phase code
+--------------
+
+``pi_code`` is a 7-bit code with 128 steps per UI. The AFE applies a code to a
+whole word. A code that appears on ``pi_code`` at edge ``c`` is used first for
+the ADC word captured at edge ``c + AFE_LATENCY``. ``AFE_LATENCY`` is 2 in the
+testbench's AFE.
+
+In this release the code comes from ``CDR_MANUAL.CODE`` (section 6.6).
+
+4.3 Slip rule
+-------------
+
+The AFE and the block agree on when a change of code moves the sampling grid
+by a whole UI. Both unwrap successive codes by the short-way difference (a
+step of more than 64 codes is taken as a step of the other sign through the
+127/0 boundary) into an unwrapped phase ``u``, which is kept in the window
+``-64 <= u < 192``. When ``u`` reaches 192 it is reduced by 128 and the
+sampling instant falls back by one UI (a forward slip). When ``u`` falls below
+-64 it is increased by 128 and the instant jumps forward by one UI (a backward
+slip). Dither around the 127/0 boundary therefore moves no symbol. The slip
+stage that acts on these events is not in this release (section 10), so tests
+of this release keep the code changes inside the window.
+
+5 Number formats
+================
+
+5.1 Rounding and saturation
+---------------------------
+
+Every shift right in the datapath is arithmetic. ``round_s(p)`` is
+``(p + 2^(s-1)) >> s`` for ``s > 0`` and ``p`` for ``s = 0`` (round half up).
+``sat8(v)`` limits ``v`` to -128..127. Overflow is detected by the
+two's-complement rule on the dropped upper bits: the value fits when all
+dropped bits equal the new sign bit, and otherwise it saturates to 127 when
+the original sign is 0 and to -128 when it is 1.
+
+5.2 Formats at unit boundaries
+------------------------------
+
+The following formats are used at the unit boundaries, in the C model and in
+the register fields.
+
+.. list-table:: Number formats
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - ADC sample ``x``
+     - 6-bit signed, -32..31
+   * - Trimmed sample
+     - 8-bit signed, one ADC LSB is 4 units at unity gain
+   * - Trim offset
+     - 8-bit signed, in quarter ADC LSBs (trimmed units)
+   * - Trim gain, AGC gain
+     - 8-bit unsigned, 7 fraction bits (128 is 1.0)
+   * - FFE coefficient
+     - 8-bit signed, scaled by the output shift
+   * - FFE output ``y``
+     - 8-bit signed, saturated
+   * - DFE tap ``h1``
+     - 8-bit signed, 7 fraction bits (77 is 0.6)
+   * - Slicer thresholds ``t0``, ``t1``, ``t2``
+     - 8-bit signed, in FFE output units
+   * - Decision ``d``
+     - 2-bit level index, 0 is the lowest level
+   * - DFE-compensated sample ``z``
+     - 9-bit signed
+   * - Slicer error ``e``
+     - 10-bit signed
+
+The nominal levels at the FFE output are ``L(0) = -72``, ``L(1) = -24``,
+``L(2) = 24`` and ``L(3) = 72`` (level unit 24). NRZ uses levels 0 and 3.
+
+6 Datapath
+==========
+
+6.1 Settings and words
+----------------------
+
+Every numeric datapath setting and the mode are written into a shadow and move
+to the active set when ``CTRL.APPLY`` is written (section 8.3). The shadowed
+settings are ``MODE``, ``ORDER``, ``AGC``, ``TRIM``, ``FFE_TAP``, ``FFE_CTRL``,
+``DFE`` and ``THRESH``.
+
+ADC word ``n`` (``n = 0`` for the first word accepted after release) is
+trimmed with the active set as it stood after edge ``t-3``, where ``t`` is the
+edge at which it is captured. The aligned word that ADC word ``n`` completes
+(section 6.2) carries that same set through the FFE, the DFE and the decoder.
+An APPLY landing at edge ``E`` therefore takes effect from the ADC word
+captured at edge ``E+3`` (``APPLY_LATENCY``) in every unit, and no word ever
+mixes two sets. The held samples of an aligned word keep the trim of their
+own ADC word.
+
+6.2 Ingress
+-----------
+
+Trim. For a sample ``x`` of group ``g``, with ``G = gain_g * agc`` (16 bits,
+14 fraction bits),
+
+``trimmed = sat8( round_14( (4x - offset_g) * G ) )``.
+
+Order. The trimmed samples are placed in time order by ``ORDER`` as in
+section 4.1, giving the stream ``s[m]`` with ``m = S*n + slot`` (``S`` is
+``SYMBOLS``).
+
+Alignment. The ingress keeps a buffer of held samples. After release it holds
+``A = ALIGN`` zero samples, where ``ALIGN`` is read when the datapath leaves
+reset (a write at another time takes effect at the next release). Each
+accepted ADC word appends its ``S`` ordered samples, and the ingress emits the
+oldest ``S`` as one aligned word, so the buffer keeps ``A`` samples. Aligned
+word ``n`` is completed by ADC word ``n`` and holds
+
+``a[S*n + i] = s[S*n + i - A]``, ``i = 0 .. S-1``, with ``s[m] = 0`` for
+``m < 0``.
+
+6.3 FFE
+-------
+
+With taps ``c0 .. c7``, shift ``sh`` and cursor ``p`` from ``FFE_TAP`` and
+``FFE_CTRL``, output slot ``i`` of word ``n`` is
+
+``acc = sum over k of c_k * a[S*n + i - 7 + p - k]``, ``k = 0 .. 7``,
+
+``y[S*n + i] = sat8( round_sh(acc) )``.
+
+Samples before the first aligned word are zero. The cursor names the main tap.
+The main tap always multiplies ``a[S*n + i - 7]``, so the decision in slot
+``i`` of word ``n`` belongs to aligned sample ``S*n + i - 7`` for every cursor,
+and a change of cursor moves taps between pre- and post-cursor without moving
+the symbols. An output whose value ``sat8`` changed counts as saturated
+(``CNT_FFE_SAT``).
+
+6.4 DFE
+-------
+
+For each previous decision ``s`` in 0..3 the slicer thresholds move by the
+post-cursor of that level,
+
+``c(s) = round_7( h1 * L(s) )``, ``T(j, s) = t_j + c(s)``.
+
+The speculative decision for symbol ``i`` and previous decision ``s`` is
+
+- PAM4: ``M_i(s) = [y_i >= T(0, s)] + [y_i >= T(1, s)] + [y_i >= T(2, s)]``,
+- NRZ: ``M_i(s) = 3 * [y_i >= T(1, s)]``,
+
+where ``[.]`` is 1 when the comparison holds. The decision is
+``d_i = M_i(d_(i-1))``, where ``d_(-1)`` of a word is the last decision of the
+previous word (0 after release). The unit also forms the compensated sample and
+the error
+
+``z_i = y_i - c(d_(i-1))``, ``e_i = z_i - L(d_i)``,
+
+which the clock recovery, the adaptation and the histogram will use. Thresholds
+need not be ordered, the count above defines the decision for any values.
+
+6.5 Decode
+----------
+
+The decoder works on the word's mode. In PAM4 the precode step gives
+``g_n = (d_n + d_(n-1)) mod 4`` when ``PRECODE`` is set and ``g_n = d_n``
+otherwise, and the Gray step gives the symbol bits ``{b1, b0} = {g[1],
+g[1] ^ g[0]}`` when ``GRAY`` is set and ``{b1, b0} = g`` otherwise. In NRZ the
+decision gives ``v_n = d_n[1]``, the precode step gives ``b0 = v_n ^ v_(n-1)``
+when ``PRECODE`` is set and ``b0 = v_n`` otherwise, ``GRAY`` has no effect, and
+``b1 = 0``. ``d_(n-1)`` is carried across words (0 after release).
+
+The symbol's field in ``rx_data`` is ``{b1, b0}``. Bit ``b0`` is the earlier of
+the two in the serial bit order, so ``rx_data[k]`` is the ``k``-th bit of the
+word in time in PAM4. In NRZ the bit of symbol ``i`` is ``rx_data[2i]``.
+
+The transmitter that these steps undo maps each bit pair ``{b1, b0}`` to a
+value ``g`` (Gray: 00 to 0, 01 to 1, 11 to 2, 10 to 3) and precodes it as
+``d_n = (g_n - d_(n-1)) mod 4``.
+
+6.6 Phase code
+--------------
+
+In this release ``pi_code`` is loaded from ``CDR_MANUAL.CODE`` at every edge
+at which an ADC word can be accepted, so a write landing at edge ``E`` shows
+on ``pi_code`` after edge ``E+1``. While the datapath is in reset the code
+holds.
+
+6.7 Output
+----------
+
+The aligned word completed by the ADC word captured at edge ``t`` is on
+``rx_data`` with ``rx_valid`` high from edge ``t+6`` (``RX_LATENCY``) until the
+next edge. In this release every accepted ADC word gives one output word, so
+``rx_valid`` stays high from ``RELEASE_LATENCY + RX_LATENCY`` edges after the
+release on. ``rx_data`` is not specified while ``rx_valid`` is low.
+
+7 PRBS checker and counters
+===========================
+
+7.1 PRBS31 checker
+------------------
+
+The checker follows the serial bit order of section 6.5, ``2*SYMBOLS`` bits a
+valid word in PAM4 and ``SYMBOLS`` in NRZ (by the word's mode). The sequence is
+``b[k] = b[k-31] ^ b[k-28]`` (x^31 + x^28 + 1).
+
+- Seeding. The bits of each valid word are shifted into a 31-bit history.
+  When at least 31 bits have been taken since seeding began, the checker is
+  locked from the next word on. Seeding words are not counted.
+- Locked. The checker predicts each valid word from its history, counts the
+  word's bits in ``CNT_PRBS_BITS`` and the mismatches in ``CNT_PRBS_ERR``, and
+  extends its history with the predicted bits, not the received ones. A word
+  with at least ``PRBS_CTRL.WORD_ERRORS`` mismatches is bad. After
+  ``PRBS_CTRL.BAD_WORDS`` bad words in a row the checker counts a reseed in
+  ``CNT_PRBS_RESEED`` and seeds again from the next word. ``BAD_WORDS`` of 0
+  never reseeds.
+- ``PRBS_CTRL.RESEED``, and a datapath reset, return the checker to seeding.
+
+Let ``r`` be the edge from which a word is on ``rx_data``. ``PRBS_CTRL``
+writes and a ``RESEED`` that land at edge ``E`` apply to the words with
+``r >= E``, and the word with ``r = E`` is the first one seeded after a
+``RESEED``. ``STATUS.PRBS_LOCKED`` shows the checker's state after the word
+with edge ``r`` from edge ``r+4`` on.
+
+7.2 Counters
+------------
+
+The counters count words on ``rx_data`` and saturate at their maximum. The
+count of a word with edge ``r`` lands in the counter at edge ``r+4``
+(``COUNT_LATENCY``). Software reads snapshots.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Counter
+     - Width
+     - Counts
+   * - ``CNT_WORDS``
+     - 32
+     - Valid output words
+   * - ``CNT_FFE_SAT``
+     - 32
+     - Saturated FFE outputs of those words
+   * - ``CNT_PRBS_ERR``
+     - 32
+     - PRBS bit errors
+   * - ``CNT_PRBS_BITS``
+     - 48
+     - PRBS bits checked
+   * - ``CNT_PRBS_RESEED``
+     - 32
+     - PRBS reseeds
+
+A ``CNT_CTRL.SNAPSHOT`` landing at edge ``E`` copies every counter, as it stood
+before edge ``E``, into the readable registers at that one edge. The snapshot
+thus holds exactly the words with ``r <= E-5``. A ``CNT_CTRL.CLEAR`` landing at
+edge ``E`` restarts every counter from the count that lands at edge ``E``, so
+a write with both bits loses no count. A datapath reset that lands at edge
+``E`` drops the counts of the words with ``r+4 > E`` together with the words in
+flight. The counters themselves and the snapshot are kept.
+
+8 Registers
+===========
+
+8.1 Access
+----------
+
+The APB4 slave answers every transfer in its access phase with no wait state.
+``paddr[1:0]`` and ``pprot`` are ignored, and ``pstrb`` selects the bytes that
+a write changes. ``prdata`` is 0 except for reads of mapped registers.
+Reserved bits read 0 and ignore writes. ``pslverr`` is raised, and the write
+has no effect, in these cases:
+
+- an address that is not in the table of section 8.2,
+- a write to a read-only register,
+- a write to ``ORDER`` whose merged value is not a permutation of the groups
+  (a field of ``GROUPS`` or more, or two equal fields),
+- a write to ``ALIGN`` whose merged value is ``SYMBOLS`` or more.
+
+Command bits (``APPLY``, ``RESEED``, ``SNAPSHOT``, ``CLEAR``) act when written
+with 1 under their byte strobe and read 0.
+
+8.2 Register map
+----------------
+
+The registers are listed in the following table. Shadowed registers read back
+the shadow. Offsets are in bytes, and the C header ``include/fr_regs.h`` gives
+the same names.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x46520001
+     - Block identifier
+   * - 0x004
+     - ``PARAM``
+     - RO
+     - build
+     - [7:0] ``SYMBOLS``, [15:8] ``GROUPS``, [23:16] ``MLSE_BLOCKS``,
+       [31:24] ``RX_LATENCY``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0x00000001
+     - [0] ``DP_RESET``, [1] ``APPLY`` (command)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x00000001
+     - [0] ``DP_IN_RESET``, [1] ``PRBS_LOCKED``
+   * - 0x010
+     - ``MODE``
+     - shadow
+     - 0x00000000
+     - [0] ``NRZ``, [1] ``MLSE`` (reserved in this release), [2] ``GRAY``,
+       [3] ``PRECODE``
+   * - 0x014
+     - ``ALIGN``
+     - RW
+     - 0x00000000
+     - [6:0] fill offset ``A``, below ``SYMBOLS``
+   * - 0x018
+     - ``ORDER``
+     - shadow
+     - 0x76543210
+     - [4g+2:4g] slot of group ``g`` (section 4.1)
+   * - 0x01C
+     - ``AGC``
+     - shadow
+     - 0x00000080
+     - [7:0] AGC gain
+   * - 0x020 + 4g
+     - ``TRIM[g]``
+     - shadow
+     - 0x00008000
+     - [7:0] offset, [15:8] gain of group ``g``
+   * - 0x040
+     - ``FFE_TAP_LO``
+     - shadow
+     - 0x00000040
+     - [8k+7:8k] tap ``c_k``, k = 0..3
+   * - 0x044
+     - ``FFE_TAP_HI``
+     - shadow
+     - 0x00000000
+     - [8(k-4)+7:8(k-4)] tap ``c_k``, k = 4..7
+   * - 0x048
+     - ``FFE_CTRL``
+     - shadow
+     - 0x00000006
+     - [3:0] shift ``sh``, [10:8] cursor ``p``
+   * - 0x04C
+     - ``DFE``
+     - shadow
+     - 0x00000000
+     - [7:0] ``h1``
+   * - 0x050
+     - ``THRESH``
+     - shadow
+     - 0x003000D0
+     - [7:0] ``t0``, [15:8] ``t1``, [23:16] ``t2``
+   * - 0x060
+     - ``CDR_MANUAL``
+     - RW
+     - 0x00000000
+     - [6:0] ``CODE``
+   * - 0x070
+     - ``PRBS_CTRL``
+     - RW
+     - 0x00040040
+     - [8:0] ``WORD_ERRORS``, [23:16] ``BAD_WORDS``, [31] ``RESEED``
+       (command)
+   * - 0x080
+     - ``CNT_CTRL``
+     - RW
+     - 0x00000000
+     - [0] ``SNAPSHOT``, [1] ``CLEAR`` (commands)
+   * - 0x084
+     - ``CNT_WORDS``
+     - RO
+     - 0
+     - Snapshot
+   * - 0x088
+     - ``CNT_FFE_SAT``
+     - RO
+     - 0
+     - Snapshot
+   * - 0x08C
+     - ``CNT_PRBS_ERR``
+     - RO
+     - 0
+     - Snapshot
+   * - 0x090
+     - ``CNT_PRBS_BITS_LO``
+     - RO
+     - 0
+     - Snapshot, bits [31:0]
+   * - 0x094
+     - ``CNT_PRBS_BITS_HI``
+     - RO
+     - 0
+     - Snapshot, bits [47:32] in [15:0]
+   * - 0x098
+     - ``CNT_PRBS_RESEED``
+     - RO
+     - 0
+     - Snapshot
+
+With the reset values the trims are unity, the order is the identity, the FFE
+passes ``a[S*n + i - 7]`` unchanged (``c0 = 64``, ``sh = 6``), ``h1`` is 0 and
+the thresholds are -48, 0 and 48.
+
+8.3 Requests that meet
+----------------------
+
+The outcome is fixed wherever two requests meet on one register or resource.
+
+- A shadow write and ``APPLY`` are separate transfers. The active set takes
+  the shadow as it stands at the ``APPLY`` edge, so a shadow write always
+  belongs to the next ``APPLY``.
+- An ``APPLY`` while the datapath is in reset updates the active set, which the
+  first word after release uses.
+- A ``CTRL`` write with ``DP_RESET`` and ``APPLY`` both 1 applies the shadow and
+  puts the datapath in reset.
+- Counters keep counting while a snapshot is taken. The snapshot holds the
+  words with ``r <= E-5`` and the live counters miss none.
+- ``SNAPSHOT`` and ``CLEAR`` in one write lose no count (section 7.2).
+- A read of a snapshot register returns the last snapshot, however many words
+  have been counted since.
+- A read returns the register value as it stood before the edge at which the
+  read lands.
+
+9 Latencies
+===========
+
+The latencies below are in rising edges of ``clk``.
+
+.. list-table:: Latencies
+   :header-rows: 1
+
+   * - Path
+     - Edges
+     - Name
+   * - ADC word captured to its aligned word on ``rx_data``
+     - 6
+     - ``RX_LATENCY``
+   * - ``APPLY`` landing to the first ADC word that uses the new set
+     - 3
+     - ``APPLY_LATENCY``
+   * - ``DP_RESET`` cleared to the first ADC word accepted
+     - 3
+     - ``RELEASE_LATENCY``
+   * - Word on ``rx_data`` to its count in the counters
+     - 4
+     - ``COUNT_LATENCY``
+   * - ``CDR_MANUAL`` write to ``pi_code``
+     - 1
+     -
+   * - ``pi_code`` to the first ADC word sampled with it (AFE)
+     - 2
+     - ``AFE_LATENCY``
+
+10 Not in this release
+======================
+
+The following functions of the plan are not built yet. Their register
+addresses answer ``pslverr`` like any unmapped address.
+
+- Closed-loop clock recovery with a Mueller-Muller detector on ``z``, the slip
+  tracker on ``pi_code`` and the slip stage in the ingress (forward slips drop
+  a duplicate sample and valid for one clock, backward slips are counted).
+- The MLSE (``MODE.MLSE``), a 4-state Viterbi on the residual channel
+  ``1 + aD`` in sliding blocks of 16 symbols, and the detector select with
+  equal latency in both modes.
+- Sign-sign LMS adaptation of the FFE taps, ``h1``, ``a``, the level estimates
+  and the AGC gain.
+- The per-level eye histogram of ``z`` in dual-port RAM at offsets 0x1000 to
+  0x1FFF.

@@ -1,0 +1,168 @@
+// ============================================================================
+// fr_pkg.sv
+// Shared parameters, number formats and configuration types
+// ============================================================================
+
+`ifndef FR_SYMBOLS
+`define FR_SYMBOLS 128
+`endif
+
+`ifndef FR_GROUPS
+`define FR_GROUPS 8
+`endif
+
+package fr_pkg;
+
+  // --------------------------------------------------------------------------
+  // Size
+  // --------------------------------------------------------------------------
+  localparam int SYMBOLS = `FR_SYMBOLS;
+  localparam int GROUPS = `FR_GROUPS;
+  localparam int GROUP_SAMPLES = SYMBOLS / GROUPS;
+  localparam int MLSE_BLOCKS = (SYMBOLS >= 16) ? SYMBOLS / 16 : 1;
+
+  localparam int SYMBOL_IDX_W = (SYMBOLS > 1) ? $clog2(SYMBOLS) : 1;
+  localparam int GROUP_IDX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int WORD_BITS = 2 * SYMBOLS;
+  localparam int BIT_COUNT_W = $clog2(WORD_BITS + 1);
+
+  // --------------------------------------------------------------------------
+  // Number formats
+  // --------------------------------------------------------------------------
+  localparam int ADC_W = 6;
+  localparam int SAMPLE_W = 8;
+  localparam int COEF_W = 8;
+  localparam int GAIN_W = 8;
+  localparam int GAIN_FRAC = 7;
+  localparam int FFE_TAPS = 8;
+  localparam int FFE_SHIFT_W = 4;
+  localparam int CURSOR_W = 3;
+  localparam int THRESHOLDS = 3;
+  localparam int Z_W = 9;
+  localparam int ERR_W = 10;
+  localparam int CODE_W = 7;
+  localparam int ALIGN_W = 7;
+
+  // Levels at the FFE output, in the order of the decision index
+  localparam int LEVEL_UNIT = 24;
+  localparam int LEVEL_0 = -3 * LEVEL_UNIT;
+  localparam int LEVEL_1 = -LEVEL_UNIT;
+  localparam int LEVEL_2 = LEVEL_UNIT;
+  localparam int LEVEL_3 = 3 * LEVEL_UNIT;
+
+  typedef logic signed [ADC_W-1:0] adc_t;
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic [GAIN_W-1:0] gain_t;
+  typedef logic [1:0] decision_t;
+  typedef logic signed [Z_W-1:0] zsample_t;
+  typedef logic signed [ERR_W-1:0] err_t;
+  typedef logic [CODE_W-1:0] code_t;
+
+  // Word of sub-ADC samples as delivered: group, then sample within group
+  typedef logic [GROUPS-1:0][GROUP_SAMPLES-1:0][ADC_W-1:0] adc_word_t;
+
+  // Words in time order, slot 0 earliest
+  typedef logic [SYMBOLS-1:0][SAMPLE_W-1:0] sample_word_t;
+  typedef logic [SYMBOLS-1:0][1:0] decision_word_t;
+  typedef logic [SYMBOLS-1:0][Z_W-1:0] z_word_t;
+  typedef logic [SYMBOLS-1:0][ERR_W-1:0] err_word_t;
+  typedef logic [WORD_BITS-1:0] data_word_t;
+
+  // --------------------------------------------------------------------------
+  // Mode tag and datapath settings
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic nrz;
+    logic mlse;
+    logic gray;
+    logic precode;
+  } fr_mode_t;
+
+  // Active datapath set. Moved from the shadow by CTRL.APPLY and stamped on
+  // every word by the ingress, so each later unit reads the copy that
+  // travels with its word.
+  typedef struct packed {
+    fr_mode_t                            mode;
+    logic [GROUPS-1:0][GROUP_IDX_W-1:0]  order;
+    logic [GAIN_W-1:0]                   agc_gain;
+    logic [GROUPS-1:0][GAIN_W-1:0]       trim_gain;
+    logic [GROUPS-1:0][SAMPLE_W-1:0]     trim_offset;
+    logic [FFE_TAPS-1:0][COEF_W-1:0]     ffe_tap;
+    logic [FFE_SHIFT_W-1:0]              ffe_shift;
+    logic [CURSOR_W-1:0]                 ffe_cursor;
+    logic [COEF_W-1:0]                   dfe_h1;
+    logic [THRESHOLDS-1:0][SAMPLE_W-1:0] thresh;
+  } fr_dp_cfg_t;
+
+  // The one configuration struct: the active datapath set plus the settings
+  // that act when written
+  typedef struct packed {
+    fr_dp_cfg_t         dp;
+    logic [ALIGN_W-1:0] align;
+    logic [CODE_W-1:0]  manual_code;
+    logic [8:0]         prbs_word_errors;
+    logic [7:0]         prbs_bad_words;
+  } fr_cfg_t;
+
+  // Single-clock commands from the register file
+  typedef struct packed {logic prbs_reseed;} fr_cmd_t;
+
+  // Status seen by the register file
+  typedef struct packed {
+    logic dp_in_reset;
+    logic prbs_locked;
+  } fr_status_t;
+
+  // Counter increments, each landing at the edge the specification names
+  typedef struct packed {
+    logic                   words;
+    logic [BIT_COUNT_W-1:0] ffe_sat;
+    logic [BIT_COUNT_W-1:0] prbs_err;
+    logic [BIT_COUNT_W-1:0] prbs_bits;
+    logic                   prbs_reseed;
+  } fr_count_inc_t;
+
+  // --------------------------------------------------------------------------
+  // APB4
+  // --------------------------------------------------------------------------
+  localparam int APB_ADDR_W = 13;
+  localparam int APB_DATA_W = 32;
+
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0]   paddr;
+    logic                    psel;
+    logic                    penable;
+    logic                    pwrite;
+    logic [APB_DATA_W-1:0]   pwdata;
+    logic [APB_DATA_W/8-1:0] pstrb;
+    logic [2:0]              pprot;
+  } fr_apb_req_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pready;
+    logic                  pslverr;
+  } fr_apb_rsp_t;
+
+  // --------------------------------------------------------------------------
+  // Latencies in clock edges
+  // --------------------------------------------------------------------------
+  localparam int RX_LATENCY = 6;
+  localparam int APPLY_LATENCY = 3;
+  localparam int RELEASE_LATENCY = 3;
+  localparam int COUNT_LATENCY = 4;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic signed [SAMPLE_W:0] level_of(input decision_t d);
+    case (d)
+      2'd0:    level_of = (SAMPLE_W + 1)'(LEVEL_0);
+      2'd1:    level_of = (SAMPLE_W + 1)'(LEVEL_1);
+      2'd2:    level_of = (SAMPLE_W + 1)'(LEVEL_2);
+      default: level_of = (SAMPLE_W + 1)'(LEVEL_3);
+    endcase
+  endfunction
+
+endpackage
