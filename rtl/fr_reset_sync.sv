@@ -1,0 +1,46 @@
+// ============================================================================
+// fr_reset_sync.sv
+// Reset synchronizer wrapper, asynchronous assert
+// ============================================================================
+
+module fr_reset_sync #(
+    parameter int STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
+);
+
+  logic [STAGES-1:0] chain;
+
+  always_ff @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      chain <= '0;
+    end else begin
+      chain <= {chain[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n_out = chain[STAGES-1];
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGES >= 2)
+    else $error("fr_reset_sync needs at least two stages");
+  end
+
+  property p_release_after_stages;
+    @(posedge clk) disable iff (!rst_n_in) $rose(
+        rst_n_out
+    ) |-> $past(
+        chain[0], STAGES - 1
+    );
+  endproperty
+  a_release_after_stages :
+  assert property (p_release_after_stages);
+`endif
+
+endmodule

@@ -1,0 +1,256 @@
+// ============================================================================
+// fr_top.sv
+// Finfoot-RX receive DSP top level
+// ============================================================================
+
+module fr_top
+  import fr_pkg::*;
+#(
+    parameter type req_t = fr_pkg::fr_apb_req_t,
+    parameter type rsp_t = fr_pkg::fr_apb_rsp_t
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  adc_word_t  adc_sample,
+    output code_t      pi_code,
+    output logic       rx_valid,
+    output data_word_t rx_data,
+    input  req_t       apb_req,
+    output rsp_t       apb_rsp
+);
+
+  // --------------------------------------------------------------------------
+  // Resets
+  // --------------------------------------------------------------------------
+  logic sys_rst_n;
+  logic dp_reset_request;
+  logic dp_rst_n_in;
+  logic dp_rst_n;
+
+  fr_reset_sync #(
+      .STAGES(2)
+  ) u_sys_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(sys_rst_n)
+  );
+
+  assign dp_rst_n_in = sys_rst_n & ~dp_reset_request;
+
+  fr_reset_sync #(
+      .STAGES(2)
+  ) u_dp_reset (
+      .clk      (clk),
+      .rst_n_in (dp_rst_n_in),
+      .rst_n_out(dp_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  fr_cfg_t       cfg;
+  fr_cmd_t       cmd;
+  fr_status_t    status;
+  fr_count_inc_t count_inc;
+
+  fr_regs #(
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_regs (
+      .clk      (clk),
+      .rst_n    (sys_rst_n),
+      .apb_req  (apb_req),
+      .apb_rsp  (apb_rsp),
+      .cfg      (cfg),
+      .dp_reset (dp_reset_request),
+      .cmd      (cmd),
+      .status   (status),
+      .count_inc(count_inc)
+  );
+
+  // --------------------------------------------------------------------------
+  // Ingress
+  // --------------------------------------------------------------------------
+  logic         aligned_valid;
+  sample_word_t aligned_data;
+  fr_dp_cfg_t   aligned_cfg;
+
+  fr_ingress u_ingress (
+      .clk       (clk),
+      .rst_n     (dp_rst_n),
+      .cfg_dp    (cfg.dp),
+      .agc_gain  (cfg.dp.agc_gain),
+      .align     (cfg.align),
+      .adc_sample(adc_sample),
+      .out_valid (aligned_valid),
+      .out_data  (aligned_data),
+      .out_cfg   (aligned_cfg)
+  );
+
+  // --------------------------------------------------------------------------
+  // FFE
+  // --------------------------------------------------------------------------
+  logic                           ffe_valid;
+  sample_word_t                   ffe_data;
+  fr_dp_cfg_t                     ffe_cfg;
+  logic         [BIT_COUNT_W-1:0] ffe_sat_count;
+
+  fr_ffe u_ffe (
+      .clk          (clk),
+      .rst_n        (dp_rst_n),
+      .in_valid     (aligned_valid),
+      .in_data      (aligned_data),
+      .in_cfg       (aligned_cfg),
+      .out_valid    (ffe_valid),
+      .out_data     (ffe_data),
+      .out_cfg      (ffe_cfg),
+      .out_sat_count(ffe_sat_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // DFE
+  // --------------------------------------------------------------------------
+  logic           dfe_valid;
+  decision_word_t dfe_decision;
+  z_word_t        dfe_z;
+  err_word_t      dfe_err;
+  fr_dp_cfg_t     dfe_cfg;
+
+  fr_dfe u_dfe (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .in_valid    (ffe_valid),
+      .in_data     (ffe_data),
+      .in_cfg      (ffe_cfg),
+      .out_valid   (dfe_valid),
+      .out_decision(dfe_decision),
+      .out_z       (dfe_z),
+      .out_err     (dfe_err),
+      .out_cfg     (dfe_cfg)
+  );
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+  fr_mode_t rx_mode;
+
+  fr_decode u_decode (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .in_valid   (dfe_valid),
+      .in_decision(dfe_decision),
+      .in_cfg     (dfe_cfg),
+      .out_valid  (rx_valid),
+      .out_data   (rx_data),
+      .out_mode   (rx_mode)
+  );
+
+  // --------------------------------------------------------------------------
+  // PRBS checker
+  // --------------------------------------------------------------------------
+  logic                   prbs_locked;
+  logic [BIT_COUNT_W-1:0] prbs_err_count;
+  logic [BIT_COUNT_W-1:0] prbs_bit_count;
+  logic                   prbs_reseed_event;
+
+  fr_prbs_check u_prbs_check (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .in_valid    (rx_valid),
+      .in_data     (rx_data),
+      .in_nrz      (rx_mode.nrz),
+      .word_errors (cfg.prbs_word_errors),
+      .bad_words   (cfg.prbs_bad_words),
+      .reseed      (cmd.prbs_reseed),
+      .locked      (prbs_locked),
+      .err_count   (prbs_err_count),
+      .bit_count   (prbs_bit_count),
+      .reseed_event(prbs_reseed_event)
+  );
+
+  // --------------------------------------------------------------------------
+  // Clock recovery
+  // --------------------------------------------------------------------------
+  fr_cdr u_cdr (
+      .clk        (clk),
+      .rst_n      (sys_rst_n),
+      .dp_rst_n   (dp_rst_n),
+      .manual_code(cfg.manual_code),
+      .pi_code    (pi_code)
+  );
+
+  // --------------------------------------------------------------------------
+  // Counter alignment
+  // --------------------------------------------------------------------------
+  // Every increment reaches the counters in the cycle before edge r+4, where r
+  // is the word's edge on rx_data. The PRBS checker meets that by itself.
+  localparam int WORD_COUNT_DELAY = COUNT_LATENCY - 1;
+  localparam int FFE_COUNT_DELAY = RX_LATENCY - 3 + COUNT_LATENCY - 1;
+
+  logic                   word_count_inc;
+  logic [BIT_COUNT_W-1:0] ffe_sat_gated;
+  logic [BIT_COUNT_W-1:0] ffe_sat_inc;
+
+  assign ffe_sat_gated = ffe_valid ? ffe_sat_count : '0;
+
+  fr_delay #(
+      .WIDTH(1),
+      .DEPTH(WORD_COUNT_DELAY)
+  ) u_word_count_delay (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data (rx_valid),
+      .out_data(word_count_inc)
+  );
+
+  fr_delay #(
+      .WIDTH(BIT_COUNT_W),
+      .DEPTH(FFE_COUNT_DELAY)
+  ) u_ffe_count_delay (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data (ffe_sat_gated),
+      .out_data(ffe_sat_inc)
+  );
+
+  always_comb begin
+    count_inc             = '0;
+    count_inc.words       = word_count_inc;
+    count_inc.ffe_sat     = ffe_sat_inc;
+    count_inc.prbs_err    = prbs_err_count;
+    count_inc.prbs_bits   = prbs_bit_count;
+    count_inc.prbs_reseed = prbs_reseed_event;
+  end
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+  always_comb begin
+    status             = '0;
+    status.dp_in_reset = ~dp_rst_n;
+    status.prbs_locked = prbs_locked;
+  end
+
+  // The z and e words feed the clock recovery, adaptation and histogram,
+  // which are not in this release.
+  logic unused_dfe_outputs;
+  assign unused_dfe_outputs = ^{dfe_z, dfe_err};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !dp_rst_n |-> !rx_valid);
+
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) !sys_rst_n |-> !apb_rsp.pready);
+
+  a_rx_known :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !$isunknown(rx_valid));
+
+  a_code_known :
+  assert property (@(posedge clk) disable iff (!sys_rst_n) !$isunknown(pi_code));
+`endif
+
+endmodule
