@@ -1,0 +1,227 @@
+// ============================================================================
+// fr_dfe.sv
+// Parallel 1-tap speculative DFE
+// ============================================================================
+
+module fr_dfe
+  import fr_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           in_valid,
+    input  sample_word_t   in_data,
+    input  fr_dp_cfg_t     in_cfg,
+    output logic           out_valid,
+    output decision_word_t out_decision,
+    output z_word_t        out_z,
+    output err_word_t      out_err,
+    output fr_dp_cfg_t     out_cfg
+);
+
+  localparam int STATES = 2 ** $bits(decision_t);
+  localparam int H1_FRAC = 7;
+  localparam int ROUND_HALF = 2 ** (H1_FRAC - 1);
+  localparam int NRZ_THRESHOLD = 1;
+
+  // t_j + c(s) spans -200..199, and 128 * t_j + h1 * L(s) + 64 spans +-25536
+  localparam int THRESHOLD_W = SAMPLE_W + 1;
+  localparam int SUM_W = SAMPLE_W + H1_FRAC + 1;
+
+  typedef logic signed [THRESHOLD_W-1:0] threshold_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef decision_t [STATES-1:0] state_map_t;
+
+  // --------------------------------------------------------------------------
+  // Per-word thresholds
+  // --------------------------------------------------------------------------
+  logic signed [COEF_W-1:0] h1;
+  threshold_t               post_cursor      [    STATES];
+  threshold_t               shifted_threshold[THRESHOLDS] [STATES];
+
+  // Each shifted threshold is formed as one sum ahead of the shift, because
+  // 128 * t_j is a multiple of 128 and passes round_7 unchanged.
+  always_comb begin
+    sum_t product;
+    sum_t threshold_sum;
+    h1 = in_cfg.dfe_h1;
+    for (int state = 0; state < STATES; state++) begin
+      product = sum_t'(h1) * sum_t'(level_of(decision_t'(state)));
+      post_cursor[state] = threshold_t'((product + sum_t'(ROUND_HALF)) >>> H1_FRAC);
+      for (int index = 0; index < THRESHOLDS; index++) begin
+        threshold_sum = (sum_t'($signed(in_cfg.thresh[index])) <<< H1_FRAC) + product +
+            sum_t'(ROUND_HALF);
+        shifted_threshold[index][state] = threshold_t'(threshold_sum >>> H1_FRAC);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Speculative slicing
+  // --------------------------------------------------------------------------
+  state_map_t [SYMBOLS-1:0] symbol_map;
+
+  always_comb begin
+    threshold_t                  sample;
+    logic       [THRESHOLDS-1:0] above;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      sample = threshold_t'($signed(in_data[symbol]));
+      for (int state = 0; state < STATES; state++) begin
+        for (int index = 0; index < THRESHOLDS; index++) begin
+          above[index] = sample >= shifted_threshold[index][state];
+        end
+        if (in_cfg.mode.nrz) begin
+          symbol_map[symbol][state] = {2{above[NRZ_THRESHOLD]}};
+        end else begin
+          symbol_map[symbol][state] = decision_t'(above[0]) + decision_t'(above[1])
+              + decision_t'(above[2]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1 registers
+  // --------------------------------------------------------------------------
+  logic         stage_valid;
+  sample_word_t stage_data;
+  threshold_t   stage_post_cursor[STATES];
+  fr_dp_cfg_t   stage_cfg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_data        <= in_data;
+    stage_post_cursor <= post_cursor;
+    stage_cfg         <= in_cfg;
+  end
+
+  // --------------------------------------------------------------------------
+  // Prefix resolver and carried decision
+  // --------------------------------------------------------------------------
+  decision_t      carry;
+  decision_word_t decision;
+
+  fr_dfe_resolver #(
+      .SYMBOLS(SYMBOLS)
+  ) u_resolver (
+      .clk         (clk),
+      .in_map      (symbol_map),
+      .in_carry    (carry),
+      .out_decision(decision)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry <= '0;
+    end else if (stage_valid) begin
+      carry <= decision[SYMBOLS-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Compensated sample and error
+  // --------------------------------------------------------------------------
+  z_word_t   z;
+  err_word_t err;
+
+  always_comb begin
+    decision_t  previous;
+    threshold_t compensation;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      previous = (symbol == 0) ? carry : decision[symbol-1];
+      compensation = stage_post_cursor[previous];
+      z[symbol] = zsample_t'($signed(stage_data[symbol])) - zsample_t'(compensation);
+      err[symbol] = err_t'($signed(stage_data[symbol])) - err_t'(compensation) -
+          err_t'(level_of(decision[symbol]));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= stage_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_decision <= decision;
+    out_z        <= z;
+    out_err      <= err;
+    out_cfg      <= stage_cfg;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic logic follows_maps(input state_map_t [SYMBOLS-1:0] maps,
+                                        input decision_t carry_in, input decision_word_t decisions);
+    decision_t previous;
+    follows_maps = 1'b1;
+    previous = carry_in;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      if (decisions[symbol] != maps[symbol][previous]) begin
+        follows_maps = 1'b0;
+      end
+      previous = decisions[symbol];
+    end
+  endfunction
+
+  function automatic logic errors_match(input decision_word_t decisions, input z_word_t samples,
+                                        input err_word_t errors);
+    errors_match = 1'b1;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      if (errors[symbol] != err_t'(err_t'($signed(
+              samples[symbol]
+          )) - err_t'(level_of(
+              decisions[symbol]
+          )))) begin
+        errors_match = 1'b0;
+      end
+    end
+  endfunction
+
+  a_decisions_follow_maps :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> follows_maps(
+      $past(symbol_map), carry, decision
+  ));
+
+  a_carry_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |=> $stable(carry));
+
+  a_carry_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |=> carry == $past(
+      decision[SYMBOLS-1]
+  ));
+
+  a_error_from_z :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> errors_match(
+      out_decision, out_z, out_err
+  ));
+
+  a_two_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) |-> out_valid == $past(
+      in_valid, 2
+  ));
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+      {out_decision, out_z, out_err}
+  ));
+`endif
+
+endmodule
