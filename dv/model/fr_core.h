@@ -1,0 +1,300 @@
+/* ============================================================================
+ * fr_core.h
+ * Channel, receivers and register model of the C model
+ * ============================================================================
+ */
+#ifndef FR_CORE_H
+#define FR_CORE_H
+
+#include <stdint.h>
+
+/* ----------------------------------------------------------------------------
+ * Sizes
+ * ------------------------------------------------------------------------- */
+#define FR_MAX_SYMBOLS   128
+#define FR_MAX_GROUPS    8
+#define FR_FFE_TAPS      8
+#define FR_FFE_HISTORY   14
+#define FR_PULSE_TAPS    32
+#define FR_WORD_CHUNKS   (2 * FR_MAX_SYMBOLS / 32)
+#define FR_LEVEL_UNIT    24
+
+#define FR_RX_LATENCY      6
+#define FR_APPLY_LATENCY   3
+#define FR_RELEASE_LATENCY 3
+#define FR_COUNT_LATENCY   4
+#define FR_SYNC_EDGES      2
+
+/* ----------------------------------------------------------------------------
+ * Number formats
+ * ------------------------------------------------------------------------- */
+int64_t fr_round(int64_t value, int shift);
+int     fr_sat8(int64_t value, int *saturated);
+int     fr_level(int decision);
+int     fr_sign_extend(uint32_t value, int bits);
+
+/* ----------------------------------------------------------------------------
+ * Random numbers
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  uint64_t state[4];
+  int      spare_valid;
+  double   spare;
+} fr_random;
+
+void     fr_random_seed(fr_random *random, uint64_t seed);
+uint64_t fr_random_next(fr_random *random);
+double   fr_random_uniform(fr_random *random);
+double   fr_random_gauss(fr_random *random);
+
+/* ----------------------------------------------------------------------------
+ * Transmitter, channel and AFE
+ * ------------------------------------------------------------------------- */
+/* power of two */
+#define FR_TX_RING 8192
+
+typedef struct {
+  /* settings */
+  int    symbols;
+  int    groups;
+  int    tx_random;
+  int    tx_nrz;
+  int    tx_gray;
+  int    tx_precode;
+  double pulse[FR_PULSE_TAPS];
+  int    pulse_main;
+  int    noise_on;
+  double snr_db;
+  double sj_amp;
+  double sj_freq;
+  double ppm;
+  double delay;
+  int    afe_order[FR_MAX_GROUPS];
+  double adc_gain[FR_MAX_GROUPS];
+  double adc_offset[FR_MAX_GROUPS];
+  int    afe_latency;
+  int    quantize;
+
+  /* transmitter */
+  fr_random data_random;
+  fr_random noise_random;
+  uint32_t  prbs;
+  int       last_level;
+  int64_t   next_symbol;
+  int8_t    level[FR_TX_RING];
+
+  /* AFE phase */
+  int     code_queue[16];
+  int     last_code;
+  int     unwrapped;
+  int64_t forward_slips;
+  int64_t backward_slips;
+  int64_t word;
+
+  /* word captured at the next edge, [group][sample] */
+  int    sample[FR_MAX_SYMBOLS];
+  double analog[FR_MAX_SYMBOLS];
+} fr_channel;
+
+void   fr_channel_init(fr_channel *channel, int symbols, int groups, uint32_t seed);
+void   fr_channel_reseed(fr_channel *channel, uint32_t seed);
+int    fr_channel_key(fr_channel *channel, const char *name, int index, double value);
+int    fr_channel_array_key(const char *name);
+void   fr_channel_step(fr_channel *channel, int code);
+int    fr_channel_tx_level(const fr_channel *channel, int64_t symbol);
+double fr_channel_sigma(const fr_channel *channel);
+
+/* ----------------------------------------------------------------------------
+ * Datapath settings
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  uint32_t mode;
+  uint32_t order;
+  uint32_t agc;
+  uint32_t trim[FR_MAX_GROUPS];
+  uint32_t tap_lo;
+  uint32_t tap_hi;
+  uint32_t ffe_ctrl;
+  uint32_t dfe;
+  uint32_t thresh;
+} fr_dp_regs;
+
+typedef struct {
+  int nrz;
+  int gray;
+  int precode;
+  int order[FR_MAX_GROUPS];
+  int agc;
+  int trim_gain[FR_MAX_GROUPS];
+  int trim_offset[FR_MAX_GROUPS];
+  int tap[FR_FFE_TAPS];
+  int shift;
+  int cursor;
+  int h1;
+  int thresh[3];
+} fr_fix_set;
+
+typedef struct {
+  int    nrz;
+  int    gray;
+  int    precode;
+  int    order[FR_MAX_GROUPS];
+  double agc;
+  double trim_gain[FR_MAX_GROUPS];
+  double trim_offset[FR_MAX_GROUPS];
+  double tap[FR_FFE_TAPS];
+  int    cursor;
+  double h1;
+  double thresh[3];
+} fr_dbl_set;
+
+void fr_dp_regs_reset(fr_dp_regs *regs, int groups);
+void fr_fix_set_decode(fr_fix_set *set, const fr_dp_regs *regs, int groups);
+void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix);
+
+/* ----------------------------------------------------------------------------
+ * Receivers
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  int decision[FR_MAX_SYMBOLS];
+  int symbol_bits[FR_MAX_SYMBOLS];
+  int saturated;
+} fr_rx_out;
+
+typedef struct {
+  int symbols;
+  int groups;
+  int align;
+  int held[FR_MAX_SYMBOLS];
+  int history[FR_FFE_HISTORY];
+  int last_decision;
+} fr_fix_rx;
+
+typedef struct {
+  int    symbols;
+  int    groups;
+  int    align;
+  double held[FR_MAX_SYMBOLS];
+  double history[FR_FFE_HISTORY];
+  int    last_decision;
+} fr_dbl_rx;
+
+void fr_fix_rx_start(fr_fix_rx *rx, int symbols, int groups, int align);
+void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_out *out);
+void fr_dbl_rx_start(fr_dbl_rx *rx, int symbols, int groups, int align);
+void fr_dbl_rx_word(fr_dbl_rx *rx, const fr_dbl_set *set, const double *adc, fr_rx_out *out);
+int  fr_decode(int decision, int previous, int nrz, int gray, int precode);
+
+/* ----------------------------------------------------------------------------
+ * PRBS31 checker
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  int      locked;
+  int      taken;
+  int      bad_run;
+  uint32_t history;
+} fr_prbs;
+
+typedef struct {
+  int errors;
+  int bits;
+  int reseed;
+} fr_prbs_result;
+
+void fr_prbs_seed(fr_prbs *prbs);
+void fr_prbs_word(fr_prbs *prbs, const uint32_t *data, int symbols, int nrz, int word_errors,
+                  int bad_words, fr_prbs_result *result);
+
+/* ----------------------------------------------------------------------------
+ * Register and latency model
+ * ------------------------------------------------------------------------- */
+#define FR_QUEUE 16
+
+typedef struct {
+  int64_t  edge;
+  uint32_t data[FR_WORD_CHUNKS];
+  int      nrz;
+  int      saturated;
+} fr_out_word;
+
+typedef struct {
+  int64_t  edge;
+  uint64_t words;
+  uint64_t ffe_sat;
+  uint64_t prbs_err;
+  uint64_t prbs_bits;
+  uint64_t prbs_reseed;
+  int      locked;
+} fr_count_entry;
+
+typedef struct {
+  uint64_t words;
+  uint64_t ffe_sat;
+  uint64_t prbs_err;
+  uint64_t prbs_bits;
+  uint64_t prbs_reseed;
+} fr_counters;
+
+typedef struct {
+  int symbols;
+  int groups;
+
+  /* reset synchronizer */
+  int sync_edges;
+
+  /* register file */
+  int        dp_reset;
+  fr_dp_regs shadow;
+  fr_dp_regs active;
+  uint32_t   align;
+  uint32_t   manual_code;
+  uint32_t   prbs_ctrl;
+
+  /* commands of the current edge */
+  int reseed;
+  int clear;
+  int dp_set;
+  int dp_clear;
+
+  /* datapath state */
+  int64_t    edge;
+  int64_t    clear_edge;
+  int        in_reset;
+  uint32_t   manual_before;
+  fr_dp_regs active_history[FR_APPLY_LATENCY + 1];
+  fr_fix_rx  rx;
+  fr_prbs    prbs;
+
+  /* words in flight and counts not yet landed */
+  fr_out_word    out_queue[FR_QUEUE];
+  int            out_head;
+  int            out_count;
+  fr_count_entry count_queue[FR_QUEUE];
+  int            count_head;
+  int            count_count;
+
+  /* counters and status */
+  fr_counters live;
+  fr_counters snapshot;
+  int         status_locked;
+
+  /* outputs after the edge */
+  int      rx_valid;
+  uint32_t rx_data[FR_WORD_CHUNKS];
+  int      pi_code;
+} fr_rx_model;
+
+void fr_rxm_init(fr_rx_model *rxm, int symbols, int groups);
+void fr_rxm_reset(fr_rx_model *rxm);
+int  fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint32_t strb,
+                uint32_t *rdata);
+void fr_rxm_edge(fr_rx_model *rxm, const int *adc);
+int  fr_rxm_pready(const fr_rx_model *rxm);
+
+/* ----------------------------------------------------------------------------
+ * Scenario files
+ * ------------------------------------------------------------------------- */
+int fr_scenario_set(fr_channel *channel, const char *key, double value);
+int fr_scenario_load(fr_channel *channel, const char *path);
+
+#endif

@@ -1,0 +1,250 @@
+/* ============================================================================
+ * fr_receiver.c
+ * Fixed-point and double receivers and the PRBS31 checker
+ * ============================================================================
+ */
+#include <string.h>
+
+#include "fr_core.h"
+#include "fr_regs.h"
+
+/* ----------------------------------------------------------------------------
+ * Settings
+ * ------------------------------------------------------------------------- */
+void fr_dp_regs_reset(fr_dp_regs *regs, int groups) {
+  memset(regs, 0, sizeof *regs);
+  regs->mode = FR_MODE_RESET;
+  for (int g = 0; g < groups; g++) regs->order |= (uint32_t)g << FR_ORDER_SHIFT(g);
+  regs->agc = FR_AGC_RESET;
+  for (int g = 0; g < groups; g++) regs->trim[g] = FR_TRIM_RESET;
+  regs->tap_lo = FR_FFE_TAP_LO_RESET;
+  regs->tap_hi = FR_FFE_TAP_HI_RESET;
+  regs->ffe_ctrl = FR_FFE_CTRL_RESET;
+  regs->dfe = FR_DFE_RESET;
+  regs->thresh = FR_THRESH_RESET;
+}
+
+void fr_fix_set_decode(fr_fix_set *set, const fr_dp_regs *regs, int groups) {
+  memset(set, 0, sizeof *set);
+  set->nrz = (regs->mode & FR_MODE_NRZ) != 0;
+  set->gray = (regs->mode & FR_MODE_GRAY) != 0;
+  set->precode = (regs->mode & FR_MODE_PRECODE) != 0;
+  set->agc = (int)(regs->agc & FR_AGC_MASK);
+
+  for (int g = 0; g < groups; g++) {
+    set->order[g] = (int)((regs->order >> FR_ORDER_SHIFT(g)) & FR_ORDER_MASK);
+    set->trim_offset[g] = fr_sign_extend(regs->trim[g] >> FR_TRIM_OFFSET_SHIFT, 8);
+    set->trim_gain[g] = (int)((regs->trim[g] >> FR_TRIM_GAIN_SHIFT) & 0xFFu);
+  }
+
+  for (int k = 0; k < FR_FFE_TAPS; k++) {
+    uint32_t word = (k < 4) ? regs->tap_lo : regs->tap_hi;
+    set->tap[k] = fr_sign_extend(word >> FR_FFE_TAP_SHIFT(k), 8);
+  }
+  set->shift = (int)((regs->ffe_ctrl >> FR_FFE_CTRL_SHIFT_SHIFT) & FR_FFE_CTRL_SHIFT_MASK);
+  set->cursor = (int)((regs->ffe_ctrl >> FR_FFE_CTRL_CURSOR_SHIFT) & FR_FFE_CTRL_CURSOR_MASK);
+  set->h1 = fr_sign_extend(regs->dfe & FR_DFE_H1_MASK, 8);
+  for (int j = 0; j < 3; j++) set->thresh[j] = fr_sign_extend(regs->thresh >> FR_THRESH_SHIFT(j), 8);
+}
+
+void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix) {
+  memset(dbl, 0, sizeof *dbl);
+  dbl->nrz = fix->nrz;
+  dbl->gray = fix->gray;
+  dbl->precode = fix->precode;
+  dbl->agc = fix->agc / 128.0;
+  for (int g = 0; g < FR_MAX_GROUPS; g++) {
+    dbl->order[g] = fix->order[g];
+    dbl->trim_gain[g] = fix->trim_gain[g] / 128.0;
+    dbl->trim_offset[g] = fix->trim_offset[g];
+  }
+  for (int k = 0; k < FR_FFE_TAPS; k++) dbl->tap[k] = fix->tap[k] / (double)(1 << fix->shift);
+  dbl->cursor = fix->cursor;
+  dbl->h1 = fix->h1 / 128.0;
+  for (int j = 0; j < 3; j++) dbl->thresh[j] = fix->thresh[j];
+}
+
+/* ----------------------------------------------------------------------------
+ * Decode
+ * ------------------------------------------------------------------------- */
+int fr_decode(int decision, int previous, int nrz, int gray, int precode) {
+  int value;
+
+  if (nrz) {
+    int bit = decision >> 1;
+    return precode ? (bit ^ (previous >> 1)) : bit;
+  }
+
+  value = precode ? ((decision + previous) & 3) : decision;
+  if (gray) value = (value & 2) | (((value >> 1) ^ value) & 1);
+  return value;
+}
+
+/* ----------------------------------------------------------------------------
+ * Fixed-point receiver
+ * ------------------------------------------------------------------------- */
+void fr_fix_rx_start(fr_fix_rx *rx, int symbols, int groups, int align) {
+  memset(rx, 0, sizeof *rx);
+  rx->symbols = symbols;
+  rx->groups = groups;
+  rx->align = align;
+}
+
+void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_out *out) {
+  int symbols = rx->symbols;
+  int per_group = symbols / rx->groups;
+  int ordered[FR_MAX_SYMBOLS];
+  int combined[2 * FR_MAX_SYMBOLS];
+  int extended[FR_FFE_HISTORY + FR_MAX_SYMBOLS];
+  int y[FR_MAX_SYMBOLS];
+  int compensation[4];
+  int previous;
+
+  /* trim and order */
+  for (int g = 0; g < rx->groups; g++) {
+    int64_t gain = (int64_t)set->trim_gain[g] * set->agc;
+    for (int j = 0; j < per_group; j++) {
+      int64_t product = (int64_t)(4 * adc[g * per_group + j] - set->trim_offset[g]) * gain;
+      ordered[rx->groups * j + set->order[g]] = fr_sat8(fr_round(product, 14), NULL);
+    }
+  }
+
+  /* alignment */
+  memcpy(combined, rx->held, sizeof(int) * rx->align);
+  memcpy(combined + rx->align, ordered, sizeof(int) * symbols);
+  memcpy(rx->held, combined + symbols, sizeof(int) * rx->align);
+
+  /* FFE */
+  memcpy(extended, rx->history, sizeof rx->history);
+  memcpy(extended + FR_FFE_HISTORY, combined, sizeof(int) * symbols);
+  out->saturated = 0;
+  for (int i = 0; i < symbols; i++) {
+    int64_t acc = 0;
+    int saturated;
+    for (int k = 0; k < FR_FFE_TAPS; k++) acc += (int64_t)set->tap[k] * extended[7 + i + set->cursor - k];
+    y[i] = fr_sat8(fr_round(acc, set->shift), &saturated);
+    out->saturated += saturated;
+  }
+  memcpy(rx->history, extended + symbols, sizeof rx->history);
+
+  /* DFE */
+  for (int s = 0; s < 4; s++) compensation[s] = (int)fr_round((int64_t)set->h1 * fr_level(s), 7);
+  previous = rx->last_decision;
+  for (int i = 0; i < symbols; i++) {
+    int c = compensation[previous];
+    int d;
+    if (set->nrz)
+      d = 3 * (y[i] >= set->thresh[1] + c);
+    else
+      d = (y[i] >= set->thresh[0] + c) + (y[i] >= set->thresh[1] + c) + (y[i] >= set->thresh[2] + c);
+    out->decision[i] = d;
+    out->symbol_bits[i] = fr_decode(d, previous, set->nrz, set->gray, set->precode);
+    previous = d;
+  }
+  rx->last_decision = previous;
+}
+
+/* ----------------------------------------------------------------------------
+ * Double receiver
+ * ------------------------------------------------------------------------- */
+void fr_dbl_rx_start(fr_dbl_rx *rx, int symbols, int groups, int align) {
+  memset(rx, 0, sizeof *rx);
+  rx->symbols = symbols;
+  rx->groups = groups;
+  rx->align = align;
+}
+
+void fr_dbl_rx_word(fr_dbl_rx *rx, const fr_dbl_set *set, const double *adc, fr_rx_out *out) {
+  int symbols = rx->symbols;
+  int per_group = symbols / rx->groups;
+  double ordered[FR_MAX_SYMBOLS];
+  double combined[2 * FR_MAX_SYMBOLS];
+  double extended[FR_FFE_HISTORY + FR_MAX_SYMBOLS];
+  double y[FR_MAX_SYMBOLS];
+  double compensation[4];
+  int previous;
+
+  /* trim and order */
+  for (int g = 0; g < rx->groups; g++) {
+    double gain = set->trim_gain[g] * set->agc;
+    for (int j = 0; j < per_group; j++)
+      ordered[rx->groups * j + set->order[g]] = (4.0 * adc[g * per_group + j] - set->trim_offset[g]) * gain;
+  }
+
+  /* alignment */
+  memcpy(combined, rx->held, sizeof(double) * rx->align);
+  memcpy(combined + rx->align, ordered, sizeof(double) * symbols);
+  memcpy(rx->held, combined + symbols, sizeof(double) * rx->align);
+
+  /* FFE */
+  memcpy(extended, rx->history, sizeof rx->history);
+  memcpy(extended + FR_FFE_HISTORY, combined, sizeof(double) * symbols);
+  out->saturated = 0;
+  for (int i = 0; i < symbols; i++) {
+    double acc = 0.0;
+    for (int k = 0; k < FR_FFE_TAPS; k++) acc += set->tap[k] * extended[7 + i + set->cursor - k];
+    y[i] = acc;
+  }
+  memcpy(rx->history, extended + symbols, sizeof rx->history);
+
+  /* DFE */
+  for (int s = 0; s < 4; s++) compensation[s] = set->h1 * fr_level(s);
+  previous = rx->last_decision;
+  for (int i = 0; i < symbols; i++) {
+    double c = compensation[previous];
+    int d;
+    if (set->nrz)
+      d = 3 * (y[i] >= set->thresh[1] + c);
+    else
+      d = (y[i] >= set->thresh[0] + c) + (y[i] >= set->thresh[1] + c) + (y[i] >= set->thresh[2] + c);
+    out->decision[i] = d;
+    out->symbol_bits[i] = fr_decode(d, previous, set->nrz, set->gray, set->precode);
+    previous = d;
+  }
+  rx->last_decision = previous;
+}
+
+/* ----------------------------------------------------------------------------
+ * PRBS31 checker
+ * ------------------------------------------------------------------------- */
+#define PRBS_MASK 0x7FFFFFFFu
+
+void fr_prbs_seed(fr_prbs *prbs) {
+  prbs->locked = 0;
+  prbs->taken = 0;
+  prbs->bad_run = 0;
+}
+
+static int word_bit(const uint32_t *data, int nrz, int k) {
+  int position = nrz ? 2 * k : k;
+  return (int)((data[position >> 5] >> (position & 31)) & 1u);
+}
+
+void fr_prbs_word(fr_prbs *prbs, const uint32_t *data, int symbols, int nrz, int word_errors,
+                  int bad_words, fr_prbs_result *result) {
+  int count = nrz ? symbols : 2 * symbols;
+
+  memset(result, 0, sizeof *result);
+
+  /* seeding */
+  if (!prbs->locked) {
+    for (int k = 0; k < count; k++) prbs->history = ((prbs->history << 1) | (uint32_t)word_bit(data, nrz, k)) & PRBS_MASK;
+    prbs->taken += count;
+    if (prbs->taken >= 31) prbs->locked = 1;
+    return;
+  }
+
+  /* locked */
+  for (int k = 0; k < count; k++) {
+    uint32_t predicted = ((prbs->history >> 30) ^ (prbs->history >> 27)) & 1u;
+    result->errors += (int)predicted != word_bit(data, nrz, k);
+    prbs->history = ((prbs->history << 1) | predicted) & PRBS_MASK;
+  }
+  result->bits = count;
+
+  prbs->bad_run = (result->errors >= word_errors) ? prbs->bad_run + 1 : 0;
+  if (bad_words != 0 && prbs->bad_run >= bad_words) {
+    result->reseed = 1;
+    fr_prbs_seed(prbs);
+  }
+}
