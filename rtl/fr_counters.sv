@@ -1,0 +1,174 @@
+// ============================================================================
+// fr_counters.sv
+// Saturating monitor counters with snapshot and clear
+// ============================================================================
+
+module fr_counters
+  import fr_pkg::*;
+#(
+    parameter int COUNT_W = 32,
+    parameter int BITS_COUNT_W = 48
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  fr_count_inc_t                    count_inc,
+    input  logic                             snapshot,
+    input  logic                             clear,
+    output logic          [     COUNT_W-1:0] words,
+    output logic          [     COUNT_W-1:0] ffe_sat,
+    output logic          [     COUNT_W-1:0] prbs_err,
+    output logic          [BITS_COUNT_W-1:0] prbs_bits,
+    output logic          [     COUNT_W-1:0] prbs_reseed
+);
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [BITS_COUNT_W-1:0] bits_count_t;
+  typedef logic [BIT_COUNT_W-1:0] increment_t;
+
+  // --------------------------------------------------------------------------
+  // Saturating adds
+  // --------------------------------------------------------------------------
+  // The carry out of the add is the overflow flag, so saturation costs one
+  // select after the adder and no compare.
+  function automatic count_t add_count(input count_t value, input increment_t increment);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, value} + (COUNT_W + 1)'(increment);
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  function automatic bits_count_t add_bits(input bits_count_t value, input increment_t increment);
+    logic [BITS_COUNT_W:0] sum;
+    sum = {1'b0, value} + (BITS_COUNT_W + 1)'(increment);
+    return sum[BITS_COUNT_W] ? '1 : sum[BITS_COUNT_W-1:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Live counters
+  // --------------------------------------------------------------------------
+  count_t      live_words;
+  count_t      live_ffe_sat;
+  count_t      live_prbs_err;
+  bits_count_t live_prbs_bits;
+  count_t      live_prbs_reseed;
+
+  count_t      next_words;
+  count_t      next_ffe_sat;
+  count_t      next_prbs_err;
+  bits_count_t next_prbs_bits;
+  count_t      next_prbs_reseed;
+
+  // A clear restarts each counter from the increment of the same edge, so
+  // that count is kept.
+  always_comb begin
+    if (clear) begin
+      next_words       = COUNT_W'(count_inc.words);
+      next_ffe_sat     = COUNT_W'(count_inc.ffe_sat);
+      next_prbs_err    = COUNT_W'(count_inc.prbs_err);
+      next_prbs_bits   = BITS_COUNT_W'(count_inc.prbs_bits);
+      next_prbs_reseed = COUNT_W'(count_inc.prbs_reseed);
+    end else begin
+      next_words       = add_count(live_words, increment_t'(count_inc.words));
+      next_ffe_sat     = add_count(live_ffe_sat, count_inc.ffe_sat);
+      next_prbs_err    = add_count(live_prbs_err, count_inc.prbs_err);
+      next_prbs_bits   = add_bits(live_prbs_bits, count_inc.prbs_bits);
+      next_prbs_reseed = add_count(live_prbs_reseed, increment_t'(count_inc.prbs_reseed));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_words       <= '0;
+      live_ffe_sat     <= '0;
+      live_prbs_err    <= '0;
+      live_prbs_bits   <= '0;
+      live_prbs_reseed <= '0;
+    end else begin
+      live_words       <= next_words;
+      live_ffe_sat     <= next_ffe_sat;
+      live_prbs_err    <= next_prbs_err;
+      live_prbs_bits   <= next_prbs_bits;
+      live_prbs_reseed <= next_prbs_reseed;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Snapshot
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words       <= '0;
+      ffe_sat     <= '0;
+      prbs_err    <= '0;
+      prbs_bits   <= '0;
+      prbs_reseed <= '0;
+    end else if (snapshot) begin
+      words       <= live_words;
+      ffe_sat     <= live_ffe_sat;
+      prbs_err    <= live_prbs_err;
+      prbs_bits   <= live_prbs_bits;
+      prbs_reseed <= live_prbs_reseed;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (BITS_COUNT_W >= COUNT_W && COUNT_W > BIT_COUNT_W)
+    else $error("fr_counters needs BITS_COUNT_W >= COUNT_W > BIT_COUNT_W");
+  end
+
+  // Live counters never move backwards between clears
+  a_words_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> live_words >= $past(live_words));
+
+  a_bits_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> live_prbs_bits >= $past(
+      live_prbs_bits
+  ));
+
+  // Saturation holds at the maximum
+  a_words_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && live_words == '1 |=> live_words
+      == '1);
+
+  a_bits_saturate :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && live_prbs_bits == '1 |=>
+      live_prbs_bits == '1);
+
+  // Clear keeps the increment of its own edge
+  a_clear_keeps_increment :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> live_prbs_bits == BITS_COUNT_W'(
+      $past(
+      count_inc.prbs_bits
+  )) && live_words == COUNT_W'($past(
+      count_inc.words
+  )));
+
+  // Snapshot copies the values before its edge and holds otherwise
+  a_snapshot_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> words == $past(
+      live_words
+  ) && ffe_sat == $past(
+      live_ffe_sat
+  ) && prbs_err == $past(
+      live_prbs_err
+  ) && prbs_bits == $past(
+      live_prbs_bits
+  ) && prbs_reseed == $past(
+      live_prbs_reseed
+  ));
+
+  a_snapshot_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(
+      {words, ffe_sat, prbs_err, prbs_bits, prbs_reseed}
+  ));
+
+  a_counts_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {live_words, live_ffe_sat, live_prbs_err, live_prbs_bits, live_prbs_reseed}
+  ));
+`endif
+
+endmodule
