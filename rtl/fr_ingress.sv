@@ -55,7 +55,7 @@ module fr_ingress
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !out_valid);
+  assert property (@(posedge clk) !rst_n |=> !out_valid);
 
   a_word_carries_set :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_cfg == $past(cfg_dp, 4));

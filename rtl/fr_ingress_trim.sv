@@ -112,7 +112,7 @@ module fr_ingress_trim
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !out_valid);
+  assert property (@(posedge clk) !rst_n |=> !out_valid);
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
