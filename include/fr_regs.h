@@ -105,6 +105,6 @@
 #define FR_DFE_RESET                0x00000000u
 #define FR_THRESH_RESET             0x003000D0u
 #define FR_CDR_MANUAL_RESET         0x00000000u
-#define FR_PRBS_CTRL_RESET          0x00040040u
+#define FR_PRBS_CTRL_RESET(symbols) (0x00040000u | ((unsigned)(symbols) / 2u))
 
 #endif

@@ -61,7 +61,7 @@ module fr_regs
   localparam word_t FFE_CTRL_RESET = 32'h0000_0006;
   localparam word_t DFE_RESET = 32'h0000_0000;
   localparam word_t THRESH_RESET = 32'h0030_00D0;
-  localparam word_t PRBS_CTRL_RESET = 32'h0004_0040;
+  localparam word_t PRBS_CTRL_RESET = 32'h0004_0000 | word_t'(SYMBOLS / 2);
 
   // Field positions
   localparam int CTRL_DP_RESET_BIT = 0;

@@ -49,7 +49,7 @@ void fr_rxm_reset(fr_rx_model *rxm) {
   for (int i = 0; i <= FR_APPLY_LATENCY; i++) rxm->active_history[i] = rxm->active;
   rxm->align = FR_ALIGN_RESET;
   rxm->manual_code = FR_CDR_MANUAL_RESET;
-  rxm->prbs_ctrl = FR_PRBS_CTRL_RESET;
+  rxm->prbs_ctrl = FR_PRBS_CTRL_RESET(rxm->symbols);
 
   fr_fix_rx_start(&rxm->rx, symbols, groups, 0);
   fr_prbs_seed(&rxm->prbs);

@@ -241,7 +241,7 @@ static void run_link(const char *name, int symbols, const char *const *keys, con
   reg_write(&b, FR_CTRL, 0);
   for (int i = 0; i < 20; i++) tick(&b);
 
-  reg_write(&b, FR_PRBS_CTRL, (int)(FR_PRBS_CTRL_RESET | FR_PRBS_CTRL_RESEED));
+  reg_write(&b, FR_PRBS_CTRL, (int)(FR_PRBS_CTRL_RESET(symbols) | FR_PRBS_CTRL_RESEED));
   for (int i = 0; i < 10; i++) tick(&b);
   reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_CLEAR);
   for (int i = 0; i < 200; i++) tick(&b);
