@@ -257,7 +257,8 @@ Alignment. The ingress keeps a buffer of held samples. After release it holds
 ``A = ALIGN`` zero samples, where ``ALIGN`` is read when the datapath leaves
 reset (a write at another time takes effect at the next release). Each
 accepted ADC word appends its ``S`` ordered samples, and the ingress emits the
-oldest ``S`` as one aligned word, so the buffer keeps ``A`` samples. Aligned
+oldest ``S`` as one aligned word, so the buffer keeps ``A`` samples. ``ALIGN``
+is taken as it stands after edge ``E+2`` of a release that lands at ``E``. Aligned
 word ``n`` is completed by ADC word ``n`` and holds
 
 ``a[S*n + i] = s[S*n + i - A]``, ``i = 0 .. S-1``, with ``s[m] = 0`` for
@@ -364,8 +365,10 @@ valid word in PAM4 and ``SYMBOLS`` in NRZ (by the word's mode). The sequence is
 Let ``r`` be the edge from which a word is on ``rx_data``. ``PRBS_CTRL``
 writes and a ``RESEED`` that land at edge ``E`` apply to the words with
 ``r >= E``, and the word with ``r = E`` is the first one seeded after a
-``RESEED``. ``STATUS.PRBS_LOCKED`` shows the checker's state after the word
-with edge ``r`` from edge ``r+4`` on.
+``RESEED``. The checker's state after the word with edge ``r`` lands in
+``STATUS.PRBS_LOCKED`` at edge ``r+4``, like the word's counts, so a read that
+lands at edge ``r+5`` or later shows it. A datapath reset clears the bit at
+once.
 
 7.2 Counters
 ------------
@@ -520,7 +523,7 @@ the same names.
    * - 0x070
      - ``PRBS_CTRL``
      - RW
-     - 0x00040040
+     - build
      - [8:0] ``WORD_ERRORS``, [23:16] ``BAD_WORDS``, [31] ``RESEED``
        (command)
    * - 0x080
@@ -559,7 +562,9 @@ the same names.
      - 0
      - Snapshot
 
-With the reset values the trims are unity, the order is the identity, the FFE
+``PRBS_CTRL`` resets to ``BAD_WORDS`` = 4 and ``WORD_ERRORS`` = ``SYMBOLS/2``
+(0x00040040 at 128 symbols), so a checker that seeded from a corrupted word
+reseeds by itself at either size. With the reset values the trims are unity, the order is the identity, the FFE
 passes ``a[S*n + i - 7]`` unchanged (``c0 = 64``, ``sh = 6``), ``h1`` is 0 and
 the thresholds are -48, 0 and 48.
 

@@ -95,6 +95,7 @@ module fr_ffe
   acc_t                           half;
   sample_word_t                   sample_next;
   logic         [    SYMBOLS-1:0] saturated;
+  logic         [    SYMBOLS-1:0] sat_flags;
   logic         [BIT_COUNT_W-1:0] sat_count_next;
 
   assign shift = acc_cfg.ffe_shift;
@@ -121,22 +122,35 @@ module fr_ffe
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_cfg   <= '0;
+      sat_flags <= '0;
+    end else begin
+      out_valid <= acc_valid;
+      out_cfg   <= acc_cfg;
+      sat_flags <= acc_valid ? saturated : '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: saturation count
+  // --------------------------------------------------------------------------
+  // The count leaves one edge after its word, because the shift fans out to
+  // every rounder and left no room for the popcount in stage 2.
   always_comb begin
     sat_count_next = '0;
     for (int slot = 0; slot < SYMBOLS; slot++) begin
-      sat_count_next += BIT_COUNT_W'(saturated[slot]);
+      sat_count_next += BIT_COUNT_W'(sat_flags[slot]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid     <= 1'b0;
-      out_cfg       <= '0;
       out_sat_count <= '0;
     end else begin
-      out_valid     <= acc_valid;
-      out_cfg       <= acc_cfg;
-      out_sat_count <= acc_valid ? sat_count_next : '0;
+      out_sat_count <= sat_count_next;
     end
   end
 
@@ -157,9 +171,10 @@ module fr_ffe
   ));
 
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      {out_data, out_sat_count}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_data));
+
+  a_count_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_sat_count));
 
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> ##1 out_valid);
@@ -179,7 +194,7 @@ module fr_ffe
   assert property (@(posedge clk) disable iff (!rst_n) out_sat_count <= BIT_COUNT_W'(SYMBOLS));
 
   a_count_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_sat_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |=> out_sat_count == '0);
 `endif
 
 endmodule

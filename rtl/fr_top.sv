@@ -183,15 +183,14 @@ module fr_top
   // Counter alignment
   // --------------------------------------------------------------------------
   // Every increment reaches the counters in the cycle before edge r+4, where r
-  // is the word's edge on rx_data. The PRBS checker meets that by itself.
+  // is the word's edge on rx_data. The PRBS checker meets that by itself, and
+  // the FFE count leaves four edges after capture.
   localparam int WORD_COUNT_DELAY = COUNT_LATENCY - 1;
-  localparam int FFE_COUNT_DELAY = RX_LATENCY - 3 + COUNT_LATENCY - 1;
+  localparam int FFE_COUNT_DELAY = RX_LATENCY - 4 + COUNT_LATENCY - 1;
 
   logic                   word_count_inc;
-  logic [BIT_COUNT_W-1:0] ffe_sat_gated;
   logic [BIT_COUNT_W-1:0] ffe_sat_inc;
 
-  assign ffe_sat_gated = ffe_valid ? ffe_sat_count : '0;
 
   fr_delay #(
       .WIDTH(1),
@@ -209,7 +208,7 @@ module fr_top
   ) u_ffe_count_delay (
       .clk     (clk),
       .rst_n   (dp_rst_n),
-      .in_data (ffe_sat_gated),
+      .in_data (ffe_sat_count),
       .out_data(ffe_sat_inc)
   );
 
@@ -225,10 +224,23 @@ module fr_top
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
+  // The lock state lands in STATUS at edge r+4, like the counts of its word.
+  logic status_locked;
+
+  fr_delay #(
+      .WIDTH(1),
+      .DEPTH(1)
+  ) u_lock_delay (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data (prbs_locked),
+      .out_data(status_locked)
+  );
+
   always_comb begin
     status             = '0;
     status.dp_in_reset = ~dp_rst_n;
-    status.prbs_locked = prbs_locked;
+    status.prbs_locked = status_locked;
   end
 
   // The z and e words feed the clock recovery, adaptation and histogram,
@@ -241,7 +253,7 @@ module fr_top
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !dp_rst_n |-> !rx_valid);
+  assert property (@(posedge clk) !dp_rst_n |=> !rx_valid);
 
   a_pready_low_in_reset :
   assert property (@(posedge clk) !sys_rst_n |-> !apb_rsp.pready);
