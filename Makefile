@@ -1,0 +1,277 @@
+# ============================================================================
+# Makefile
+# Lint, tests, elaboration, proofs and synthesis of Finfoot-RX
+# ============================================================================
+
+TOP       := fr_top
+BUILD     := build
+SIZES     := 128 16
+JOBS      ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+
+VERILATOR := verilator
+SLANG     := slang
+SBY       := sby
+CC        := gcc
+CFLAGS    := -O2 -Wall
+
+RTL_LIST   = rtl/$(TOP)_$(1).f
+LINT_WAIVE := rtl/fr_lint.vlt
+SDC        := syn/$(TOP).sdc
+
+# ASAP7 RVT cells at the slow corner
+ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBERTY := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+include tools/tools.mk
+
+.PHONY: all lint test elab formal synth clean
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint:
+	@set -e; \
+	for size in $(SIZES); do \
+	  echo "lint $$size: verilator"; \
+	  $(VERILATOR) --quiet --lint-only -Wall --top-module $(TOP) $(LINT_WAIVE) \
+	    -f $(call RTL_LIST,$$size); \
+	  echo "lint $$size: slang"; \
+	  $(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$$size); \
+	done
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; \
+	for size in $(SIZES); do \
+	  echo "elab $$size"; \
+	  if ! $(call ELAB,$(call RTL_LIST,$$size)) > $(BUILD)/elab/$$size.log 2>&1; then \
+	    cat $(BUILD)/elab/$$size.log; \
+	    exit 1; \
+	  fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+-include dv/tb/tests.mk
+
+TEST_DIR := $(BUILD)/test
+RESULTS  := $(TEST_DIR)/results
+
+# Testbench and model sources
+TB_TOP     := fr_tb
+TB_LIST    := dv/tb/tb.f
+MODEL_C    := $(filter-out dv/model/fr_target_%.c,$(wildcard dv/model/*.c))
+MODEL_H    := $(wildcard dv/model/*.h include/*.h)
+C_INCLUDES := include dv/model
+TARGETS    := fr_target_loss fr_target_ser
+
+# The model is C, and Verilator would compile it as C++, so it is built here
+# with gcc and linked into the testbench as a library.
+MODEL_DIR := $(BUILD)/model
+MODEL_OBJ := $(patsubst dv/model/%.c,$(MODEL_DIR)/%.o,$(MODEL_C))
+MODEL_LIB := $(MODEL_DIR)/libfr_model.a
+
+$(MODEL_DIR)/%.o: dv/model/%.c $(MODEL_H)
+	@mkdir -p $(@D)
+	$(CC) $(CFLAGS) -fPIC $(addprefix -I,$(C_INCLUDES)) -c -o $@ $<
+
+$(MODEL_LIB): $(MODEL_OBJ)
+	rm -f $@
+	ar rcs $@ $^
+
+VERILATOR_TB = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+               -Wno-fatal --x-assign unique --x-initial unique \
+               --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
+               $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) -f $(TB_LIST) \
+               $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+
+TB_RUN_ARGS = +test=$(1) +seed=$(2)
+
+# DFE unit testbench, with its datapath bench at the layout size
+DFE_UNIT_LIST := dv/unit/dfe/dfe_unit.f
+DFE_UNIT_DIR  := $(BUILD)/unit_dfe
+
+VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                -Wno-fatal --x-assign unique --x-initial unique \
+                +define+FR_SYMBOLS=16 --top-module tb_dfe \
+                -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
+                $(LINT_WAIVE) -f $(DFE_UNIT_LIST)
+
+# record LABEL LINE COMMAND..: runs the command into its own log and appends
+# the label and its result to the results file. A test passes when the command
+# exits 0 and, unless LINE is empty, a line of its log begins with LINE.
+RECORD = record() { \
+           label=$$1; line=$$2; shift 2; \
+           log=$(TEST_DIR)/$$(echo $$label | tr '/:' '__').log; \
+           if "$$@" > $$log 2>&1 && \
+              { [ -z "$$line" ] || \
+                awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
+                                      END { exit !found }' $$log; }; then \
+             result=pass; \
+           else \
+             result=fail; \
+           fi; \
+           echo "$$label $$result" >> $(RESULTS); \
+           printf '  %-40s %s\n' "$$label" $$result; \
+         }
+
+# build LABEL COMMAND..: a build that its tests need. A failed build is shown
+# with its log, and its tests then fail for want of the binary.
+BUILD_STEP = build() { \
+               label=$$1; shift; \
+               log=$(TEST_DIR)/build_$$label.log; \
+               if ! "$$@" > $$log 2>&1; then \
+                 echo "  build $$label failed, see $$log"; \
+                 tail -20 $$log; \
+               fi; \
+             }
+
+test:
+	@rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR); : > $(RESULTS)
+	@$(MAKE) --no-print-directory test-build
+	@$(MAKE) --no-print-directory test-unit
+	@$(MAKE) --no-print-directory test-model
+	@$(MAKE) --no-print-directory test-tb TB_SIZE=16 TB_WORDS="$(TB_TESTS_16)"
+	@$(MAKE) --no-print-directory test-tb TB_SIZE=128 TB_WORDS="$(TB_TESTS_128)"
+	@$(MAKE) --no-print-directory test-sim
+	@$(MAKE) --no-print-directory test-summary
+
+.PHONY: test-build test-unit test-model test-tb test-sim test-summary
+
+# Verilator builds, side by side
+test-build:
+	@echo "builds"
+	@$(BUILD_STEP); \
+	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
+	build model $(MAKE) --no-print-directory $(MODEL_LIB); \
+	build unit_dfe $(VERILATOR_DFE) & \
+	build tb16 $(call VERILATOR_TB,16) & \
+	build tb128 $(call VERILATOR_TB,128) & \
+	wait
+
+# DFE unit testbench
+test-unit:
+	@echo "unit testbench"
+	@$(RECORD); \
+	record unit/dfe "PASS tb_dfe" $(DFE_UNIT_DIR)/Vtb_dfe +verilator+seed+1 \
+	  +verilator+rand+reset+2
+
+# C-only target programs of the model
+test-model:
+	@echo "model targets"
+	@$(RECORD); $(BUILD_STEP); \
+	for target in $(TARGETS); do \
+	  rm -f $(MODEL_DIR)/$$target; \
+	  build $$target $(CC) $(CFLAGS) $(addprefix -I,$(C_INCLUDES)) \
+	    -o $(MODEL_DIR)/$$target dv/model/$$target.c $(MODEL_LIB) -lm; \
+	  record model/$$target '' $(MODEL_DIR)/$$target; \
+	done
+
+# Top-level testbench in Verilator
+# Verilator takes a seed of 0 as a request for a fresh one, so the seeds of the
+# lists start at 1.
+test-tb:
+	@echo "testbench at $(TB_SIZE) symbols"
+	@$(RECORD); \
+	if [ -z "$(strip $(TB_WORDS))" ]; then \
+	  record tb$(TB_SIZE)/TB_TESTS_$(TB_SIZE) '' false; \
+	  exit 0; \
+	fi; \
+	for word in $(TB_WORDS); do \
+	  name=$${word%%:*}; seed=$${word##*:}; \
+	  record tb$(TB_SIZE)/$$word "TEST PASSED $$name $$seed" \
+	    $(BUILD)/tb$(TB_SIZE)/Vtb $(call TB_RUN_ARGS,$$name,$$seed) \
+	    +verilator+seed+$$seed +verilator+rand+reset+2; \
+	done
+
+# Top-level testbench in the simulator, at 16 symbols
+test-sim:
+	@echo "testbench in the simulator"
+	@$(RECORD); \
+	if [ -z "$(strip $(TB_TESTS_SIM))" ]; then \
+	  record sim/TB_TESTS_SIM '' false; \
+	  exit 0; \
+	fi; \
+	for word in $(TB_TESTS_SIM); do \
+	  name=$${word%%:*}; seed=$${word##*:}; \
+	  record sim/$$word "TEST PASSED $$name $$seed" \
+	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
+	done
+
+# A known failure matches the whole label or the part behind the folder.
+test-summary:
+	@passed=0; failed=0; blocking=0; \
+	while read label result; do \
+	  known=no; \
+	  for entry in $(TB_KNOWN_FAIL); do \
+	    if [ "$$entry" = "$$label" ] || [ "$$entry" = "$${label#*/}" ]; then known=yes; fi; \
+	  done; \
+	  if [ $$result = pass ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ $$known = yes ]; then echo "known failure passed: $$label"; fi; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if [ $$known = yes ]; then echo "known failure: $$label"; \
+	    else echo "FAILED: $$label"; blocking=$$((blocking + 1)); fi; \
+	  fi; \
+	done < $(RESULTS); \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$((passed + failed)) -gt 0 ] && [ $$blocking -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+# Each proof runs in its own folder, from which its file paths count. sby exits
+# 0 for any status that a file expects, so only a PASS status file in the
+# folder of every task counts as proved.
+PROOFS := $(wildcard dv/formal/*/*.sby)
+
+formal:
+	@if [ -z "$(PROOFS)" ]; then echo "no proofs found" >&2; exit 1; fi
+	@status=0; mkdir -p $(BUILD)/formal; \
+	for proof in $(PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  work=$(abspath $(BUILD))/formal/$$name; \
+	  tasks=$$($(SBY) --dumptasks $$proof); \
+	  ( cd $$(dirname $$proof) && $(SBY) -f --prefix $$work $$name.sby ) \
+	    > $$work.log 2>&1; \
+	  if [ -z "$$tasks" ]; then folders=$$work; \
+	  else folders=$$(for task in $$tasks; do echo $${work}_$$task; done); fi; \
+	  for folder in $$folders; do \
+	    if [ -f $$folder/PASS ]; then \
+	      echo "  $$(basename $$folder): pass"; \
+	    else \
+	      echo "  $$(basename $$folder): FAILED, see $$work.log"; \
+	      status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(BUILD)/synth
+	@if ! $(call SYNTH,$(call RTL_LIST,128),$(SDC),$(BUILD)/synth) \
+	    > $(BUILD)/synth/synth.log 2>&1; then \
+	  tail -30 $(BUILD)/synth/synth.log; \
+	  exit 1; \
+	fi; \
+	cat $(BUILD)/synth/report.txt
+
+# ----------------------------------------------------------------------------
+# Housekeeping
+# ----------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,32 @@
+// ============================================================================
+// fr_top_128.f
+// Product build, 128 symbols a clock
+// ============================================================================
+
++define+FR_SYMBOLS=128
+
+// Package and wrappers
+rtl/fr_pkg.sv
+rtl/fr_reset_sync.sv
+rtl/fr_delay.sv
+
+// Registers
+rtl/fr_counters.sv
+rtl/fr_regs.sv
+
+// Datapath
+rtl/fr_ingress_trim.sv
+rtl/fr_ingress_align.sv
+rtl/fr_ingress.sv
+rtl/fr_ffe.sv
+rtl/fr_dfe_resolver.sv
+rtl/fr_dfe.sv
+rtl/fr_decode.sv
+
+// Monitor and clock recovery
+rtl/fr_prbs_sum.sv
+rtl/fr_prbs_check.sv
+rtl/fr_cdr.sv
+
+// Top level
+rtl/fr_top.sv
