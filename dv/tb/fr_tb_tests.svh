@@ -818,6 +818,24 @@ class fr_tb_tests extends fr_tb_env;
     drain();
   endtask
 
+  // ==========================================================================
+  // Loss-target channel
+  // ==========================================================================
+  // The channel, taps and h1 of the implementation-loss target, near its SER
+  // of 1e-4, so that the RTL is held bit-exact on the target's own setting.
+  task test_loss_channel();
+    reset_block(rng.range(2, 6));
+    write(FR_FFE_TAP_LO, 32'h004F_F801, 4'hF, 0);
+    write(FR_FFE_TAP_HI, 32'hFFFF_08F0, 4'hF, 0);
+    write(FR_FFE_CTRL, 32'h0000_0206, 4'hF, 0);
+    write(FR_DFE, 32'h0000_003D, 4'hF, 0);
+    apply();
+    set_dp_reset(1'b0);
+    cycles(3000);
+    drain();
+    pass(2900);
+  endtask
+
   task test_random(bit with_resets);
     reset_block(rng.range(2, 6));
     random_traffic(with_resets ? 1500 : 2000, with_resets);
@@ -842,6 +860,10 @@ class fr_tb_tests extends fr_tb_env;
       end
       "tb_dp_reset":          start("tb_isi.scn");
       "tb_ffe_saturation":    start("tb_full_scale.scn");
+      "tb_loss_channel": begin
+        start("target_loss.scn");
+        model_set("snr_db", 21.0);
+      end
       "tb_random", "tb_random_reset": begin
         start("tb_isi.scn");
         set_mismatch();
@@ -874,6 +896,7 @@ class fr_tb_tests extends fr_tb_env;
       "tb_dp_reset":          test_dp_reset();
       "tb_rst_n":             test_rst_n();
       "tb_pi_code":           test_pi_code();
+      "tb_loss_channel":      test_loss_channel();
       "tb_random":            test_random(1'b0);
       "tb_random_reset":      test_random(1'b1);
       default:                fail($sformatf("no test named %s", test_name));
