@@ -117,7 +117,7 @@ static void test_registers(void) {
       {FR_MODE, 0x0},       {FR_ALIGN, 0x0},           {FR_ORDER, 0x76543210}, {FR_AGC, 0x80},
       {FR_TRIM(0), 0x8000}, {FR_TRIM(7), 0x8000},      {FR_FFE_TAP_LO, 0x40},  {FR_FFE_TAP_HI, 0x0},
       {FR_FFE_CTRL, 0x6},   {FR_DFE, 0x0},             {FR_THRESH, 0x3000D0},  {FR_CDR_MANUAL, 0x0},
-      {FR_PRBS_CTRL, 0x40040}, {FR_CNT_CTRL, 0x0},     {FR_CNT_WORDS, 0},      {FR_CNT_PRBS_BITS_HI, 0},
+      {FR_PRBS_CTRL, (int)FR_PRBS_CTRL_RESET(16)}, {FR_CNT_CTRL, 0x0}, {FR_CNT_WORDS, 0},      {FR_CNT_PRBS_BITS_HI, 0},
   };
   static const int unmapped[] = {0x058, 0x05C, 0x064, 0x074, 0x09C, 0x100, 0x1000, 0x1FFC};
   static const int read_only[] = {FR_ID, FR_PARAM, FR_STATUS, FR_CNT_WORDS, FR_CNT_PRBS_BITS_HI};
