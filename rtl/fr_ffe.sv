@@ -48,29 +48,98 @@ module fr_ffe
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: cursor window and filter sums
+  // Stage 1: half sums at every cursor position
   // --------------------------------------------------------------------------
-  logic [WINDOW-1:0][SAMPLE_W-1:0] window;
-  acc_t [SYMBOLS-1:0] acc_next;
+  // The sums are formed at all WINDOW positions, as two half sums of four taps
+  // each, and stage 2 adds the halves and picks the cursor position. Eight
+  // products, the cursor select and the final add did not fit in one cycle.
+  localparam int HALF_TAPS = FFE_TAPS / 2;
+
+  typedef struct packed {
+    acc_t early;
+    acc_t late;
+  } half_sums_t;
+
+  // Radix-4 digits of the taps
+  // The taps are recoded, not the samples, so that a sample only selects
+  // among ready multiples and no recoding sits on the data path.
+  localparam int DIGITS = COEF_W / 2;
+
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
+
+  digit_t [FFE_TAPS-1:0][DIGITS-1:0] digit;
 
   always_comb begin
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      window[slot] = span[slot+int'(in_cfg.ffe_cursor)];
-    end
-  end
-
-  always_comb begin
-    for (int slot = 0; slot < SYMBOLS; slot++) begin
-      acc_next[slot] = '0;
-      for (int tap = 0; tap < FFE_TAPS; tap++) begin
-        acc_next[slot] += ACC_W'($signed(in_cfg.ffe_tap[tap]) * $signed(window[slot+REACH-tap]));
+    for (int tap = 0; tap < FFE_TAPS; tap++) begin
+      logic [COEF_W:0] coef;
+      coef = {in_cfg.ffe_tap[tap], 1'b0};
+      for (int index = 0; index < DIGITS; index++) begin
+        logic [2:0] triple;
+        triple                     = coef[2*index+:3];
+        digit[tap][index].negative = triple[2] && !(triple[1] && triple[0]);
+        digit[tap][index].one      = triple[1] ^ triple[0];
+        digit[tap][index].two      = (triple == 3'b011) || (triple == 3'b100);
       end
     end
   end
 
-  logic                     acc_valid;
-  fr_dp_cfg_t               acc_cfg;
-  acc_t       [SYMBOLS-1:0] acc;
+  // A negative digit takes the one's complement, and its +1 goes into the
+  // constant row.
+  function automatic acc_t partial_product(input logic [SAMPLE_W-1:0] sample, input digit_t code,
+                                           input int index);
+    acc_t magnitude;
+    magnitude = '0;
+    if (code.one) begin
+      magnitude = acc_t'($signed(sample));
+    end else if (code.two) begin
+      magnitude = acc_t'($signed(sample)) << 1;
+    end
+    if (code.negative) begin
+      magnitude = ~magnitude;
+    end
+    partial_product = magnitude << (2 * index);
+  endfunction
+
+  // Rounding half and digit corrections
+  // The rounding half enters the first half sum, so stage 2 has no third
+  // operand.
+  acc_t constant_row;
+
+  always_comb begin
+    constant_row = (in_cfg.ffe_shift == '0) ? '0 : acc_t'(1) << (in_cfg.ffe_shift - 1'b1);
+    for (int tap = 0; tap < FFE_TAPS; tap++) begin
+      for (int index = 0; index < DIGITS; index++) begin
+        constant_row += acc_t'(digit[tap][index].negative) << (2 * index);
+      end
+    end
+  end
+
+  half_sums_t [WINDOW-1:0] position_sum_next;
+
+  always_comb begin
+    for (int position = 0; position < WINDOW; position++) begin
+      position_sum_next[position].early = constant_row;
+      position_sum_next[position].late  = '0;
+      for (int tap = 0; tap < HALF_TAPS; tap++) begin
+        for (int index = 0; index < DIGITS; index++) begin
+          position_sum_next[position].early += partial_product(
+              span[position+REACH-tap], digit[tap][index], index
+          );
+          position_sum_next[position].late += partial_product(
+              span[position+REACH-tap-HALF_TAPS], digit[tap+HALF_TAPS][index], index
+          );
+        end
+      end
+    end
+  end
+
+  logic                    acc_valid;
+  fr_dp_cfg_t              acc_cfg;
+  half_sums_t [WINDOW-1:0] position_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,28 +154,66 @@ module fr_ffe
   // The sums and output samples carry no reset, because a valid bit marks
   // every word they hold.
   always_ff @(posedge clk) begin
-    acc <= acc_next;
+    position_sum <= position_sum_next;
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: round, saturate and count
+  // Stage 2: final add, cursor select, shift and saturate
   // --------------------------------------------------------------------------
+  // The halves are added by a parallel-prefix adder, written out because
+  // synthesis otherwise builds a ripple chain here.
+  function automatic acc_t prefix_add(input acc_t first, input acc_t second);
+    acc_t half_sum;
+    acc_t generate_bits;
+    acc_t propagate_bits;
+    half_sum       = first ^ second;
+    generate_bits  = first & second;
+    propagate_bits = half_sum;
+    for (int distance = 1; distance < ACC_W; distance *= 2) begin
+      acc_t generate_next;
+      acc_t propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = distance; bit_index < ACC_W; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
+        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    prefix_add = half_sum ^ (generate_bits << 1);
+  endfunction
+
   logic         [FFE_SHIFT_W-1:0] shift;
-  acc_t                           half;
+  acc_t         [     WINDOW-1:0] position_total;
+  acc_t         [    SYMBOLS-1:0] acc;
   sample_word_t                   sample_next;
   logic         [    SYMBOLS-1:0] saturated;
   logic         [    SYMBOLS-1:0] sat_flags;
   logic         [BIT_COUNT_W-1:0] sat_count_next;
 
   assign shift = acc_cfg.ffe_shift;
-  assign half  = (shift == '0) ? '0 : acc_t'(1) << (shift - 1'b1);
+
+  always_comb begin
+    for (int position = 0; position < WINDOW; position++) begin
+      position_total[position] =
+          prefix_add(position_sum[position].early, position_sum[position].late);
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SYMBOLS; slot++) begin
+      acc[slot] = position_total[slot+int'(acc_cfg.ffe_cursor)];
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < SYMBOLS; slot++) begin
       acc_t rounded;
       logic [ACC_W-SAMPLE_W:0] upper;
 
-      rounded = (acc[slot] + half) >>> shift;
+      rounded = acc[slot] >>> shift;
 
       // Fits when the dropped bits all equal the new sign bit
       upper = rounded[ACC_W-1:SAMPLE_W-1];
@@ -195,6 +302,31 @@ module fr_ffe
 
   a_count_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !out_valid |=> out_sat_count == '0);
+
+  // The recoded half sums add up to the plain filter sum plus the rounding half
+  function automatic acc_t [WINDOW-1:0] reference_total(
+      input logic [SPAN-1:0][SAMPLE_W-1:0] samples, input logic [FFE_TAPS-1:0][COEF_W-1:0] taps,
+      input logic [FFE_SHIFT_W-1:0] shift_value);
+    for (int position = 0; position < WINDOW; position++) begin
+      reference_total[position] = (shift_value == '0) ? '0 : acc_t'(1) << (shift_value - 1'b1);
+      for (int tap = 0; tap < FFE_TAPS; tap++) begin
+        reference_total[position] +=
+            ACC_W'($signed(taps[tap]) * $signed(samples[position+REACH-tap]));
+      end
+    end
+  endfunction
+
+  logic [SPAN-1:0][SAMPLE_W-1:0] span_at_sum;
+
+  always_ff @(posedge clk) begin
+    span_at_sum <= span;
+  end
+
+  a_sums_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid |-> position_total == reference_total(
+      span_at_sum, acc_cfg.ffe_tap, acc_cfg.ffe_shift
+  ));
 `endif
 
 endmodule
