@@ -564,9 +564,9 @@ the same names.
 
 ``PRBS_CTRL`` resets to ``BAD_WORDS`` = 4 and ``WORD_ERRORS`` = ``SYMBOLS/2``
 (0x00040040 at 128 symbols), so a checker that seeded from a corrupted word
-reseeds by itself at either size. With the reset values the trims are unity, the order is the identity, the FFE
-passes ``a[S*n + i - 7]`` unchanged (``c0 = 64``, ``sh = 6``), ``h1`` is 0 and
-the thresholds are -48, 0 and 48.
+reseeds by itself at either size. With the reset values the trims are unity,
+the order is the identity, the FFE passes ``a[S*n + i - 7]`` unchanged (``c0 =
+64``, ``sh = 6``), ``h1`` is 0 and the thresholds are -48, 0 and 48.
 
 8.3 Requests that meet
 ----------------------
