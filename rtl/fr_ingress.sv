@@ -1,6 +1,6 @@
 // ============================================================================
 // fr_ingress.sv
-// Ingress trim, interleave order and word alignment
+// Ingress trim, interleave order, alignment and slip stage
 // ============================================================================
 
 module fr_ingress
@@ -12,9 +12,15 @@ module fr_ingress
     input  gain_t                      agc_gain,
     input  logic         [ALIGN_W-1:0] align,
     input  adc_word_t                  adc_sample,
+    // Low by default, so that a top level without a slip tracker still builds
+    input  logic                       slip_forward = 1'b0,
+    input  logic                       slip_backward = 1'b0,
     output logic                       out_valid,
     output sample_word_t               out_data,
-    output fr_dp_cfg_t                 out_cfg
+    output fr_dp_cfg_t                 out_cfg,
+    output logic                       out_slip_forward,
+    output logic                       out_slip_backward,
+    output logic                       out_dropped
 );
 
   // --------------------------------------------------------------------------
@@ -36,18 +42,39 @@ module fr_ingress
   );
 
   // --------------------------------------------------------------------------
-  // Order and alignment
+  // Slip events
+  // --------------------------------------------------------------------------
+  logic trim_slip_forward;
+  logic trim_slip_backward;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_slip_forward  <= 1'b0;
+      trim_slip_backward <= 1'b0;
+    end else begin
+      trim_slip_forward  <= slip_forward;
+      trim_slip_backward <= slip_backward;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Order, alignment and slip stage
   // --------------------------------------------------------------------------
   fr_ingress_align u_align (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (trim_valid),
-      .in_data  (trim_data),
-      .in_cfg   (trim_cfg),
-      .align    (align),
-      .out_valid(out_valid),
-      .out_data (out_data),
-      .out_cfg  (out_cfg)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (trim_valid),
+      .in_data          (trim_data),
+      .in_cfg           (trim_cfg),
+      .in_slip_forward  (trim_slip_forward),
+      .in_slip_backward (trim_slip_backward),
+      .align            (align),
+      .out_valid        (out_valid),
+      .out_data         (out_data),
+      .out_cfg          (out_cfg),
+      .out_slip_forward (out_slip_forward),
+      .out_slip_backward(out_slip_backward),
+      .out_dropped      (out_dropped)
   );
 
   // --------------------------------------------------------------------------
@@ -59,6 +86,23 @@ module fr_ingress
 
   a_word_carries_set :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_cfg == $past(cfg_dp, 4));
+
+  a_no_slip_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !slip_forward && !slip_backward);
+
+  a_one_slip :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slip_forward && slip_backward));
+
+  a_drop_is_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_dropped |-> out_slip_forward && !out_valid);
+
+  a_slip_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 out_slip_forward == $past(
+      slip_forward, 2
+  ) && out_slip_backward == $past(
+      slip_backward, 2
+  ));
 `endif
 
 endmodule
