@@ -1,35 +1,89 @@
 // ============================================================================
 // fr_cdr.sv
-// Phase interpolator code register
+// Baud-rate clock recovery and slip tracker
 // ============================================================================
 
 module fr_cdr
   import fr_pkg::*;
 (
-    input  logic  clk,
-    input  logic  rst_n,
-    input  logic  dp_rst_n,
-    input  code_t manual_code,
-    output code_t pi_code
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         dp_rst_n,
+    // Only the clock-recovery fields of the configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fr_cfg_t                      cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         in_valid,
+    input  decision_word_t               in_decision,
+    input  z_word_t                      in_z,
+    input  err_word_t                    in_err,
+    output code_t                        pi_code,
+    output logic                         slip_forward,
+    output logic                         slip_backward,
+    output logic                         locked,
+    output logic           [PHASE_W-1:0] phase,
+    output logic           [ FREQ_W-1:0] freq
 );
 
   // --------------------------------------------------------------------------
-  // Phase
+  // Phase detector
   // --------------------------------------------------------------------------
-  // pi_code is the integer field of the phase. It takes the system reset, not
-  // the datapath reset, because the code must hold while the datapath is in
-  // reset, so dp_rst_n acts here as a load enable.
-  code_t code_next;
+  logic                           detect_valid;
+  logic signed [    DETECT_W-1:0] detect_sum;
+  logic        [OPEN_COUNT_W-1:0] detect_open;
 
-  assign code_next = manual_code;
+  fr_cdr_detector u_detector (
+      .clk        (clk),
+      .rst_n      (dp_rst_n),
+      .in_valid   (in_valid),
+      .in_decision(in_decision),
+      .in_z       (in_z),
+      .in_err     (in_err),
+      .out_valid  (detect_valid),
+      .out_sum    (detect_sum),
+      .out_open   (detect_open)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pi_code <= '0;
-    end else if (dp_rst_n) begin
-      pi_code <= code_next;
-    end
-  end
+  // --------------------------------------------------------------------------
+  // Loop filter
+  // --------------------------------------------------------------------------
+  fr_cdr_loop u_loop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_rst_n    (dp_rst_n),
+      .loop_enable (cfg.cdr_loop),
+      .manual_code (cfg.manual_code),
+      .kp          (cfg.cdr_kp),
+      .ki          (cfg.cdr_ki),
+      .kp_acq      (cfg.cdr_kp_acq),
+      .ki_acq      (cfg.cdr_ki_acq),
+      .fd_step     (cfg.cdr_fd_step),
+      .open_min    (cfg.cdr_open_min),
+      .lock_words  (cfg.cdr_lock_words),
+      .close_words (cfg.cdr_close_words),
+      .acq_clocks  (cfg.cdr_acq_clocks),
+      .detect_valid(detect_valid),
+      .detect_sum  (detect_sum),
+      .detect_open (detect_open),
+      .phase       (phase),
+      .freq        (freq),
+      .locked      (locked)
+  );
+
+  assign pi_code = phase[PHASE_W-1:PHASE_FRAC];
+
+  // --------------------------------------------------------------------------
+  // Slip tracker
+  // --------------------------------------------------------------------------
+  fr_cdr_tracker u_tracker (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_rst_n     (dp_rst_n),
+      .code         (pi_code),
+      .afe_latency  (cfg.afe_latency),
+      .slip_forward (slip_forward),
+      .slip_backward(slip_backward)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -38,11 +92,14 @@ module fr_cdr
   a_code_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pi_code));
 
-  a_code_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) dp_rst_n |=> pi_code == $past(manual_code));
-
   a_code_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !dp_rst_n |=> $stable(pi_code));
+
+  a_slip_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({slip_forward, slip_backward}));
+
+  a_never_both :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slip_forward && slip_backward));
 `endif
 
 endmodule

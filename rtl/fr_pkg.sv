@@ -43,6 +43,23 @@ package fr_pkg;
   localparam int CODE_W = 7;
   localparam int ALIGN_W = 7;
 
+  // Clock recovery
+  localparam int PHASE_W = 16;
+  localparam int PHASE_FRAC = PHASE_W - CODE_W;
+  localparam int FREQ_W = 20;
+  localparam int FREQ_FRAC = 16;
+  localparam int DETECT_W = 12 + SYMBOL_IDX_W;
+  localparam int OPEN_COUNT_W = $clog2(SYMBOLS + 1);
+  localparam int SHIFT_W = 4;
+  localparam int FD_STEP_W = 16;
+  localparam int OPEN_MIN_W = 8;
+  localparam int LOCK_WORDS_W = 10;
+  localparam int ACQ_CLOCKS_W = 16;
+  localparam int AFE_LAT_W = 4;
+  localparam int AFE_LAT_MAX = 8;
+  localparam int CLOSE_WORDS_W = 4;
+
+
   // Levels at the FFE output, in the order of the decision index
   localparam int LEVEL_UNIT = 24;
   localparam int LEVEL_0 = -3 * LEVEL_UNIT;
@@ -98,11 +115,22 @@ package fr_pkg;
   // The one configuration struct: the active datapath set plus the settings
   // that act when written
   typedef struct packed {
-    fr_dp_cfg_t         dp;
-    logic [ALIGN_W-1:0] align;
-    logic [CODE_W-1:0]  manual_code;
-    logic [8:0]         prbs_word_errors;
-    logic [7:0]         prbs_bad_words;
+    fr_dp_cfg_t               dp;
+    logic [ALIGN_W-1:0]       align;
+    logic [CODE_W-1:0]        manual_code;
+    logic [8:0]               prbs_word_errors;
+    logic [7:0]               prbs_bad_words;
+    logic                     cdr_loop;
+    logic [SHIFT_W-1:0]       cdr_kp;
+    logic [SHIFT_W-1:0]       cdr_ki;
+    logic [SHIFT_W-1:0]       cdr_kp_acq;
+    logic [SHIFT_W-1:0]       cdr_ki_acq;
+    logic [FD_STEP_W-1:0]     cdr_fd_step;
+    logic [OPEN_MIN_W-1:0]    cdr_open_min;
+    logic [LOCK_WORDS_W-1:0]  cdr_lock_words;
+    logic [ACQ_CLOCKS_W-1:0]  cdr_acq_clocks;
+    logic [AFE_LAT_W-1:0]     afe_latency;
+    logic [CLOSE_WORDS_W-1:0] cdr_close_words;
   } fr_cfg_t;
 
   // Single-clock commands from the register file
@@ -110,8 +138,11 @@ package fr_pkg;
 
   // Status seen by the register file
   typedef struct packed {
-    logic dp_in_reset;
-    logic prbs_locked;
+    logic               dp_in_reset;
+    logic               prbs_locked;
+    logic               cdr_locked;
+    logic [PHASE_W-1:0] cdr_phase;
+    logic [FREQ_W-1:0]  cdr_freq;
   } fr_status_t;
 
   // Counter increments, each landing at the edge the specification names
@@ -121,6 +152,9 @@ package fr_pkg;
     logic [BIT_COUNT_W-1:0] prbs_err;
     logic [BIT_COUNT_W-1:0] prbs_bits;
     logic                   prbs_reseed;
+    logic                   slip_forward;
+    logic                   slip_backward;
+    logic                   dropped;
   } fr_count_inc_t;
 
   // --------------------------------------------------------------------------
@@ -152,6 +186,7 @@ package fr_pkg;
   localparam int APPLY_LATENCY = 3;
   localparam int RELEASE_LATENCY = 3;
   localparam int COUNT_LATENCY = 4;
+  localparam int LOOP_LATENCY = 9;
 
   // --------------------------------------------------------------------------
   // Helpers

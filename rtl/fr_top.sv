@@ -75,16 +75,27 @@ module fr_top
   sample_word_t aligned_data;
   fr_dp_cfg_t   aligned_cfg;
 
+  logic         slip_forward;
+  logic         slip_backward;
+  logic         aligned_slip_forward;
+  logic         aligned_slip_backward;
+  logic         aligned_dropped;
+
   fr_ingress u_ingress (
-      .clk       (clk),
-      .rst_n     (dp_rst_n),
-      .cfg_dp    (cfg.dp),
-      .agc_gain  (cfg.dp.agc_gain),
-      .align     (cfg.align),
-      .adc_sample(adc_sample),
-      .out_valid (aligned_valid),
-      .out_data  (aligned_data),
-      .out_cfg   (aligned_cfg)
+      .clk              (clk),
+      .rst_n            (dp_rst_n),
+      .cfg_dp           (cfg.dp),
+      .agc_gain         (cfg.dp.agc_gain),
+      .align            (cfg.align),
+      .adc_sample       (adc_sample),
+      .slip_forward     (slip_forward),
+      .slip_backward    (slip_backward),
+      .out_valid        (aligned_valid),
+      .out_data         (aligned_data),
+      .out_cfg          (aligned_cfg),
+      .out_slip_forward (aligned_slip_forward),
+      .out_slip_backward(aligned_slip_backward),
+      .out_dropped      (aligned_dropped)
   );
 
   // --------------------------------------------------------------------------
@@ -171,12 +182,25 @@ module fr_top
   // --------------------------------------------------------------------------
   // Clock recovery
   // --------------------------------------------------------------------------
+  logic               cdr_locked;
+  logic [PHASE_W-1:0] cdr_phase;
+  logic [ FREQ_W-1:0] cdr_freq;
+
   fr_cdr u_cdr (
-      .clk        (clk),
-      .rst_n      (sys_rst_n),
-      .dp_rst_n   (dp_rst_n),
-      .manual_code(cfg.manual_code),
-      .pi_code    (pi_code)
+      .clk          (clk),
+      .rst_n        (sys_rst_n),
+      .dp_rst_n     (dp_rst_n),
+      .cfg          (cfg),
+      .in_valid     (dfe_valid),
+      .in_decision  (dfe_decision),
+      .in_z         (dfe_z),
+      .in_err       (dfe_err),
+      .pi_code      (pi_code),
+      .slip_forward (slip_forward),
+      .slip_backward(slip_backward),
+      .locked       (cdr_locked),
+      .phase        (cdr_phase),
+      .freq         (cdr_freq)
   );
 
   // --------------------------------------------------------------------------
@@ -186,6 +210,7 @@ module fr_top
   // is the word's edge on rx_data. The PRBS checker meets that by itself, and
   // the FFE count leaves four edges after capture.
   localparam int WORD_COUNT_DELAY = COUNT_LATENCY - 1;
+  localparam int SLIP_COUNT_DELAY = RX_LATENCY + COUNT_LATENCY - 2;
   localparam int FFE_COUNT_DELAY = RX_LATENCY - 4 + COUNT_LATENCY - 1;
 
   logic                   word_count_inc;
@@ -212,13 +237,28 @@ module fr_top
       .out_data(ffe_sat_inc)
   );
 
+  logic [2:0] slip_count_inc;
+
+  fr_delay #(
+      .WIDTH(3),
+      .DEPTH(SLIP_COUNT_DELAY)
+  ) u_slip_count_delay (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data ({aligned_slip_forward, aligned_slip_backward, aligned_dropped}),
+      .out_data(slip_count_inc)
+  );
+
   always_comb begin
-    count_inc             = '0;
-    count_inc.words       = word_count_inc;
-    count_inc.ffe_sat     = ffe_sat_inc;
-    count_inc.prbs_err    = prbs_err_count;
-    count_inc.prbs_bits   = prbs_bit_count;
-    count_inc.prbs_reseed = prbs_reseed_event;
+    count_inc               = '0;
+    count_inc.words         = word_count_inc;
+    count_inc.ffe_sat       = ffe_sat_inc;
+    count_inc.prbs_err      = prbs_err_count;
+    count_inc.prbs_bits     = prbs_bit_count;
+    count_inc.prbs_reseed   = prbs_reseed_event;
+    count_inc.slip_forward  = slip_count_inc[2];
+    count_inc.slip_backward = slip_count_inc[1];
+    count_inc.dropped       = slip_count_inc[0];
   end
 
   // --------------------------------------------------------------------------
@@ -241,12 +281,11 @@ module fr_top
     status             = '0;
     status.dp_in_reset = ~dp_rst_n;
     status.prbs_locked = status_locked;
+    status.cdr_locked  = cdr_locked;
+    status.cdr_phase   = cdr_phase;
+    status.cdr_freq    = cdr_freq;
   end
 
-  // The z and e words feed the clock recovery, adaptation and histogram,
-  // which are not in this release.
-  logic unused_dfe_outputs;
-  assign unused_dfe_outputs = ^{dfe_z, dfe_err};
 
   // --------------------------------------------------------------------------
   // Assertions

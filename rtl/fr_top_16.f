@@ -12,6 +12,8 @@ rtl/fr_delay.sv
 
 // Registers
 rtl/fr_counters.sv
+rtl/fr_regs_pkg.sv
+rtl/fr_regs_file.sv
 rtl/fr_regs.sv
 
 // Datapath
@@ -21,6 +23,9 @@ rtl/fr_ingress.sv
 rtl/fr_ffe.sv
 rtl/fr_dfe_resolver.sv
 rtl/fr_dfe.sv
+rtl/fr_cdr_detector.sv
+rtl/fr_cdr_loop.sv
+rtl/fr_cdr_tracker.sv
 rtl/fr_decode.sv
 
 // Monitor and clock recovery

@@ -1,0 +1,283 @@
+// ============================================================================
+// fr_cdr_loop.sv
+// Second-order loop filter, rotation vote and lock
+// ============================================================================
+
+module fr_cdr_loop
+  import fr_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            dp_rst_n,
+    input  logic                            loop_enable,
+    input  code_t                           manual_code,
+    input  logic        [      SHIFT_W-1:0] kp,
+    input  logic        [      SHIFT_W-1:0] ki,
+    input  logic        [      SHIFT_W-1:0] kp_acq,
+    input  logic        [      SHIFT_W-1:0] ki_acq,
+    input  logic        [    FD_STEP_W-1:0] fd_step,
+    input  logic        [   OPEN_MIN_W-1:0] open_min,
+    input  logic        [ LOCK_WORDS_W-1:0] lock_words,
+    input  logic        [CLOSE_WORDS_W-1:0] close_words,
+    input  logic        [ ACQ_CLOCKS_W-1:0] acq_clocks,
+    input  logic                            detect_valid,
+    input  logic signed [     DETECT_W-1:0] detect_sum,
+    input  logic        [ OPEN_COUNT_W-1:0] detect_open,
+    output logic        [      PHASE_W-1:0] phase,
+    output logic        [       FREQ_W-1:0] freq,
+    output logic                            locked
+);
+
+  localparam int FREQ_TO_PHASE = 7;
+  localparam int FREQ_SUM_W = FREQ_W + 2;
+  localparam int CLOSED_RUN_W = CLOSE_WORDS_W;
+
+  typedef logic signed [PHASE_W-1:0] phase_step_t;
+  typedef logic signed [FREQ_SUM_W-1:0] freq_sum_t;
+  typedef logic [LOCK_WORDS_W-1:0] run_t;
+
+  localparam freq_sum_t FREQ_MAX = freq_sum_t'(2 ** (FREQ_W - 1) - 1);
+  localparam freq_sum_t FREQ_MIN = -freq_sum_t'(2 ** (FREQ_W - 1));
+
+  // --------------------------------------------------------------------------
+  // Acquisition gear
+  // --------------------------------------------------------------------------
+  logic [ACQ_CLOCKS_W-1:0] gear_count;
+  logic [ACQ_CLOCKS_W-1:0] gear_count_next;
+  logic                    gear_acquire;
+
+  always_comb begin
+    if (!dp_rst_n || !loop_enable) begin
+      gear_count_next = '0;
+    end else if (!(&gear_count)) begin
+      gear_count_next = gear_count + 1'b1;
+    end else begin
+      gear_count_next = gear_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      gear_count <= '0;
+    end else begin
+      gear_count <= gear_count_next;
+    end
+  end
+
+  // The gear of each update is decided one edge ahead, from the count that
+  // update will see, to keep the compare off the FREQ adder. The register runs
+  // through the datapath reset so that the first update after release has it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_acquire <= 1'b0;
+    end else begin
+      gear_acquire <= gear_count_next < acq_clocks;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Rotation vote
+  // --------------------------------------------------------------------------
+  logic                    word_open;
+  logic                    word_negative;
+  logic                    eye_inside;
+  logic                    entry_negative;
+  logic                    exit_negative;
+  run_t                    open_run;
+  logic [CLOSED_RUN_W-1:0] closed_run;
+  logic                    vote_fires;
+  logic                    vote_up;
+  logic                    vote_down;
+  run_t                    open_run_next;
+
+  assign word_open = OPEN_MIN_W'(detect_open) >= open_min;
+  assign word_negative = detect_sum < 0;
+  // A written 0 acts as 1. The run also ends once it has reached a length
+  // that a lower CLOSE_WORDS written during it no longer allows.
+  logic [CLOSED_RUN_W-1:0] closed_last;
+  logic                    exit_sign;
+
+  assign closed_last = (close_words == '0) ? '0 : close_words - 1'b1;
+  assign vote_fires = detect_valid && eye_inside && !word_open && closed_run >= closed_last;
+
+  // The first closed word of a run gives the exit sign, also when it fires
+  assign exit_sign = (closed_run == '0) ? word_negative : exit_negative;
+  assign vote_up = vote_fires && open_run < lock_words && entry_negative && !exit_sign;
+  assign vote_down = vote_fires && open_run < lock_words && !entry_negative && exit_sign;
+  assign open_run_next = (open_run < lock_words) ? open_run + 1'b1 : lock_words;
+
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      eye_inside     <= 1'b0;
+      entry_negative <= 1'b0;
+      exit_negative  <= 1'b0;
+      open_run       <= '0;
+      closed_run     <= '0;
+    end else if (!loop_enable) begin
+      eye_inside     <= 1'b0;
+      entry_negative <= 1'b0;
+      exit_negative  <= 1'b0;
+      open_run       <= '0;
+      closed_run     <= '0;
+    end else if (detect_valid) begin
+      if (!eye_inside) begin
+        if (word_open) begin
+          eye_inside     <= 1'b1;
+          entry_negative <= word_negative;
+          open_run       <= run_t'(1);
+          closed_run     <= '0;
+        end
+      end else if (word_open) begin
+        closed_run <= '0;
+        open_run   <= open_run_next;
+      end else begin
+        if (closed_run == '0) begin
+          exit_negative <= word_negative;
+        end
+        if (vote_fires) begin
+          eye_inside <= 1'b0;
+          open_run   <= '0;
+          closed_run <= '0;
+        end else begin
+          closed_run <= closed_run + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign locked = eye_inside && open_run >= lock_words;
+
+  // --------------------------------------------------------------------------
+  // Proportional and integral terms
+  // --------------------------------------------------------------------------
+  phase_step_t                shifted_kp;
+  phase_step_t                shifted_kp_acq;
+  logic signed [DETECT_W-1:0] shifted_ki;
+  logic signed [DETECT_W-1:0] shifted_ki_acq;
+  phase_step_t                proportional;
+  logic signed [DETECT_W-1:0] integral;
+  freq_sum_t                  vote_step;
+
+  // Both gears are shifted and the gear picks afterwards, which keeps the
+  // counter compare out of series with the shifters. The shifts stand alone
+  // because an unsigned zero in the select would make them logical shifts.
+  // PHASE wraps, so the upper bits of the proportional term drop out.
+  assign shifted_kp     = phase_step_t'(detect_sum >>> kp);
+  assign shifted_kp_acq = phase_step_t'(detect_sum >>> kp_acq);
+  assign shifted_ki     = detect_sum >>> ki;
+  assign shifted_ki_acq = detect_sum >>> ki_acq;
+
+  always_comb begin
+    proportional = '0;
+    integral     = '0;
+    if (detect_valid) begin
+      proportional = gear_acquire ? shifted_kp_acq : shifted_kp;
+      integral     = gear_acquire ? shifted_ki_acq : shifted_ki;
+    end
+  end
+
+  always_comb begin
+    vote_step = '0;
+    if (vote_up) begin
+      vote_step = freq_sum_t'(fd_step);
+    end else if (vote_down) begin
+      vote_step = -freq_sum_t'(fd_step);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Phase and frequency
+  // --------------------------------------------------------------------------
+  logic signed [ FREQ_W-1:0] freq_signed;
+  logic        [PHASE_W-1:0] phase_next;
+  freq_sum_t                 freq_sum;
+  logic        [ FREQ_W-1:0] freq_next;
+
+  assign freq_signed = $signed(freq);
+  assign phase_next = phase + PHASE_W'(proportional) +
+      PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE));
+  assign freq_sum = freq_sum_t'(freq_signed) + freq_sum_t'(integral) + vote_step;
+
+  always_comb begin
+    if (freq_sum > FREQ_MAX) begin
+      freq_next = FREQ_W'(FREQ_MAX);
+    end else if (freq_sum < FREQ_MIN) begin
+      freq_next = FREQ_W'(FREQ_MIN);
+    end else begin
+      freq_next = FREQ_W'(freq_sum);
+    end
+  end
+
+  // PHASE takes the system reset only and holds through a datapath reset, so
+  // dp_rst_n acts here as a load enable.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else if (dp_rst_n) begin
+      if (loop_enable) begin
+        phase <= phase_next;
+      end else begin
+        phase <= {manual_code, PHASE_FRAC'(0)};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      freq <= '0;
+    end else if (loop_enable) begin
+      freq <= freq_next;
+    end else begin
+      freq <= '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_datapath_reset_with_system :
+  assert property (@(posedge clk) !rst_n |-> !dp_rst_n);
+
+  a_phase_held_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !dp_rst_n |=> $stable(phase));
+
+  a_phase_manual :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_rst_n && !loop_enable |=> phase == {$past(
+      manual_code
+  ), PHASE_FRAC'(0)} && freq == '0);
+
+  a_phase_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_rst_n && loop_enable && !detect_valid |=>
+      phase == $past(
+      phase + PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE))
+  ));
+
+  a_one_vote :
+  assert property (@(posedge clk) disable iff (!dp_rst_n) !(vote_up && vote_down));
+
+  a_closed_run_short :
+  assert property (@(posedge clk) disable iff (!dp_rst_n) closed_run != '1);
+
+  a_outside_clear :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      !eye_inside |-> open_run == '0 && closed_run == '0);
+
+  a_run_bounded :
+  assert property (@(posedge clk) disable iff (!dp_rst_n) $past(
+      dp_rst_n
+  ) && $past(
+      loop_enable
+  ) && $past(
+      detect_valid
+  ) && $past(
+      eye_inside
+  ) && $past(
+      word_open
+  ) |-> open_run <= $past(
+      lock_words
+  ));
+`endif
+
+endmodule
