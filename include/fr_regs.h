@@ -24,6 +24,9 @@
 #define FR_DFE                0x04Cu
 #define FR_THRESH             0x050u
 #define FR_CDR_MANUAL         0x060u
+#define FR_CDR_CTRL           0x064u
+#define FR_CDR_FD             0x068u
+#define FR_CDR_LOCK           0x06Cu
 #define FR_PRBS_CTRL          0x070u
 #define FR_CNT_CTRL           0x080u
 #define FR_CNT_WORDS          0x084u
@@ -32,6 +35,13 @@
 #define FR_CNT_PRBS_BITS_LO   0x090u
 #define FR_CNT_PRBS_BITS_HI   0x094u
 #define FR_CNT_PRBS_RESEED    0x098u
+#define FR_CNT_SLIP_FWD       0x09Cu
+#define FR_CNT_SLIP_BWD       0x0A0u
+#define FR_CNT_DROPPED        0x0A4u
+#define FR_CDR_ACQ            0x0B0u
+#define FR_AFE_LATENCY        0x0B4u
+#define FR_CDR_PHASE          0x0C0u
+#define FR_CDR_FREQ           0x0C4u
 
 /* ----------------------------------------------------------------------------
  * Constants
@@ -51,6 +61,7 @@
 
 #define FR_STATUS_DP_IN_RESET       (1u << 0)
 #define FR_STATUS_PRBS_LOCKED       (1u << 1)
+#define FR_STATUS_CDR_LOCKED        (1u << 2)
 
 #define FR_MODE_NRZ                 (1u << 0)
 #define FR_MODE_MLSE                (1u << 1)
@@ -79,6 +90,34 @@
 
 #define FR_CDR_MANUAL_CODE_MASK     0x7Fu
 
+#define FR_CDR_CTRL_LOOP            (1u << 0)
+#define FR_CDR_CTRL_KP_SHIFT        4
+#define FR_CDR_CTRL_KI_SHIFT        8
+#define FR_CDR_CTRL_KP_ACQ_SHIFT    12
+#define FR_CDR_CTRL_KI_ACQ_SHIFT    16
+#define FR_CDR_CTRL_GAIN_MASK       0xFu
+
+#define FR_CDR_FD_FD_STEP_SHIFT     0
+#define FR_CDR_FD_FD_STEP_MASK      0xFFFFu
+#define FR_CDR_FD_OPEN_MIN_SHIFT    16
+#define FR_CDR_FD_OPEN_MIN_MASK     0xFFu
+#define FR_CDR_FD_CLOSE_WORDS_SHIFT 24
+#define FR_CDR_FD_CLOSE_WORDS_MASK  0xFu
+
+#define FR_CDR_LOCK_LOCK_WORDS_MASK 0x3FFu
+
+#define FR_CDR_ACQ_CLOCKS_MASK      0xFFFFu
+
+#define FR_AFE_LATENCY_MASK         0xFu
+#define FR_AFE_LATENCY_MIN          1u
+#define FR_AFE_LATENCY_MAX          8u
+
+/* PHASE holds 7 code bits over 9 fraction bits, and FREQ reads sign-extended
+ * with 16 fraction bits in codes per clock. */
+#define FR_CDR_PHASE_MASK           0xFFFFu
+#define FR_CDR_PHASE_FRAC_BITS      9
+#define FR_CDR_FREQ_FRAC_BITS       16
+
 #define FR_PRBS_CTRL_WORD_ERRORS_SHIFT  0
 #define FR_PRBS_CTRL_WORD_ERRORS_MASK   0x1FFu
 #define FR_PRBS_CTRL_BAD_WORDS_SHIFT    16
@@ -89,6 +128,27 @@
 #define FR_CNT_CTRL_CLEAR           (1u << 1)
 
 #define FR_CNT_PRBS_BITS_HI_MASK    0xFFFFu
+
+/* ----------------------------------------------------------------------------
+ * Loop reset fields by build size
+ * ------------------------------------------------------------------------- */
+/* Symbol counts up to 128, rounded up to a power of two */
+#define FR_LOG2_SYMBOLS(symbols)                                               \
+  ((symbols) > 64 ? 7 : (symbols) > 32 ? 6 : (symbols) > 16 ? 5 :              \
+   (symbols) > 8 ? 4 : (symbols) > 4 ? 3 : (symbols) > 2 ? 2 :                 \
+   (symbols) > 1 ? 1 : 0)
+
+#define FR_CDR_GAIN_CLAMP(value)                                               \
+  ((value) < 0 ? 0 : (value) > 15 ? 15 : (value))
+
+#define FR_CDR_KP_RESET(symbols)     FR_CDR_GAIN_CLAMP(FR_LOG2_SYMBOLS(symbols) - 3)
+#define FR_CDR_KI_RESET(symbols)     FR_CDR_GAIN_CLAMP(FR_LOG2_SYMBOLS(symbols) - 2)
+#define FR_CDR_KP_ACQ_RESET(symbols) FR_CDR_GAIN_CLAMP(FR_CDR_KP_RESET(symbols) - 1)
+#define FR_CDR_KI_ACQ_RESET(symbols) FR_CDR_GAIN_CLAMP(FR_CDR_KI_RESET(symbols) - 1)
+#define FR_CDR_WIDE_WORDS(symbols)   ((symbols) >= 32)
+#define FR_CDR_OPEN_MIN_RESET(symbols)                                         \
+  (FR_CDR_WIDE_WORDS(symbols) ? 11 * (symbols) / 16 : 3 * (symbols) / 4)
+#define FR_CDR_CLOSE_WORDS_RESET(symbols) (FR_CDR_WIDE_WORDS(symbols) ? 6 : 11)
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -106,5 +166,16 @@
 #define FR_THRESH_RESET             0x003000D0u
 #define FR_CDR_MANUAL_RESET         0x00000000u
 #define FR_PRBS_CTRL_RESET(symbols) (0x00040000u | ((unsigned)(symbols) / 2u))
+#define FR_CDR_CTRL_RESET(symbols)                                             \
+  (((unsigned)FR_CDR_KP_RESET(symbols) << FR_CDR_CTRL_KP_SHIFT) |              \
+   ((unsigned)FR_CDR_KI_RESET(symbols) << FR_CDR_CTRL_KI_SHIFT) |              \
+   ((unsigned)FR_CDR_KP_ACQ_RESET(symbols) << FR_CDR_CTRL_KP_ACQ_SHIFT) |      \
+   ((unsigned)FR_CDR_KI_ACQ_RESET(symbols) << FR_CDR_CTRL_KI_ACQ_SHIFT))
+#define FR_CDR_FD_RESET(symbols)                                               \
+  (0x8000u | ((unsigned)FR_CDR_OPEN_MIN_RESET(symbols) << FR_CDR_FD_OPEN_MIN_SHIFT) |  \
+   ((unsigned)FR_CDR_CLOSE_WORDS_RESET(symbols) << FR_CDR_FD_CLOSE_WORDS_SHIFT))
+#define FR_CDR_LOCK_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 0x00000200u : 0x00000100u)
+#define FR_CDR_ACQ_RESET            0x00000000u
+#define FR_AFE_LATENCY_RESET        0x00000002u
 
 #endif

@@ -18,7 +18,10 @@ module fr_counters
     output logic          [     COUNT_W-1:0] ffe_sat,
     output logic          [     COUNT_W-1:0] prbs_err,
     output logic          [BITS_COUNT_W-1:0] prbs_bits,
-    output logic          [     COUNT_W-1:0] prbs_reseed
+    output logic          [     COUNT_W-1:0] prbs_reseed,
+    output logic          [     COUNT_W-1:0] slip_forward,
+    output logic          [     COUNT_W-1:0] slip_backward,
+    output logic          [     COUNT_W-1:0] dropped
 );
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -50,44 +53,62 @@ module fr_counters
   count_t      live_prbs_err;
   bits_count_t live_prbs_bits;
   count_t      live_prbs_reseed;
+  count_t      live_slip_forward;
+  count_t      live_slip_backward;
+  count_t      live_dropped;
 
   count_t      next_words;
   count_t      next_ffe_sat;
   count_t      next_prbs_err;
   bits_count_t next_prbs_bits;
   count_t      next_prbs_reseed;
+  count_t      next_slip_forward;
+  count_t      next_slip_backward;
+  count_t      next_dropped;
 
   // A clear restarts each counter from the increment of the same edge, so
   // that count is kept.
   always_comb begin
     if (clear) begin
-      next_words       = COUNT_W'(count_inc.words);
-      next_ffe_sat     = COUNT_W'(count_inc.ffe_sat);
-      next_prbs_err    = COUNT_W'(count_inc.prbs_err);
-      next_prbs_bits   = BITS_COUNT_W'(count_inc.prbs_bits);
-      next_prbs_reseed = COUNT_W'(count_inc.prbs_reseed);
+      next_words         = COUNT_W'(count_inc.words);
+      next_ffe_sat       = COUNT_W'(count_inc.ffe_sat);
+      next_prbs_err      = COUNT_W'(count_inc.prbs_err);
+      next_prbs_bits     = BITS_COUNT_W'(count_inc.prbs_bits);
+      next_prbs_reseed   = COUNT_W'(count_inc.prbs_reseed);
+      next_slip_forward  = COUNT_W'(count_inc.slip_forward);
+      next_slip_backward = COUNT_W'(count_inc.slip_backward);
+      next_dropped       = COUNT_W'(count_inc.dropped);
     end else begin
-      next_words       = add_count(live_words, increment_t'(count_inc.words));
-      next_ffe_sat     = add_count(live_ffe_sat, count_inc.ffe_sat);
-      next_prbs_err    = add_count(live_prbs_err, count_inc.prbs_err);
-      next_prbs_bits   = add_bits(live_prbs_bits, count_inc.prbs_bits);
-      next_prbs_reseed = add_count(live_prbs_reseed, increment_t'(count_inc.prbs_reseed));
+      next_words         = add_count(live_words, increment_t'(count_inc.words));
+      next_ffe_sat       = add_count(live_ffe_sat, count_inc.ffe_sat);
+      next_prbs_err      = add_count(live_prbs_err, count_inc.prbs_err);
+      next_prbs_bits     = add_bits(live_prbs_bits, count_inc.prbs_bits);
+      next_prbs_reseed   = add_count(live_prbs_reseed, increment_t'(count_inc.prbs_reseed));
+      next_slip_forward  = add_count(live_slip_forward, increment_t'(count_inc.slip_forward));
+      next_slip_backward = add_count(live_slip_backward, increment_t'(count_inc.slip_backward));
+      next_dropped       = add_count(live_dropped, increment_t'(count_inc.dropped));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_words       <= '0;
-      live_ffe_sat     <= '0;
-      live_prbs_err    <= '0;
-      live_prbs_bits   <= '0;
-      live_prbs_reseed <= '0;
+      live_words         <= '0;
+      live_ffe_sat       <= '0;
+      live_prbs_err      <= '0;
+      live_prbs_bits     <= '0;
+      live_prbs_reseed   <= '0;
+      live_slip_forward  <= '0;
+      live_slip_backward <= '0;
+      live_dropped       <= '0;
     end else begin
-      live_words       <= next_words;
-      live_ffe_sat     <= next_ffe_sat;
-      live_prbs_err    <= next_prbs_err;
-      live_prbs_bits   <= next_prbs_bits;
-      live_prbs_reseed <= next_prbs_reseed;
+      live_words         <= next_words;
+      live_ffe_sat       <= next_ffe_sat;
+      live_prbs_err      <= next_prbs_err;
+      live_prbs_bits     <= next_prbs_bits;
+      live_prbs_reseed   <= next_prbs_reseed;
+      live_slip_forward  <= next_slip_forward;
+      live_slip_backward <= next_slip_backward;
+      live_dropped       <= next_dropped;
     end
   end
 
@@ -96,17 +117,23 @@ module fr_counters
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      words       <= '0;
-      ffe_sat     <= '0;
-      prbs_err    <= '0;
-      prbs_bits   <= '0;
-      prbs_reseed <= '0;
+      words         <= '0;
+      ffe_sat       <= '0;
+      prbs_err      <= '0;
+      prbs_bits     <= '0;
+      prbs_reseed   <= '0;
+      slip_forward  <= '0;
+      slip_backward <= '0;
+      dropped       <= '0;
     end else if (snapshot) begin
-      words       <= live_words;
-      ffe_sat     <= live_ffe_sat;
-      prbs_err    <= live_prbs_err;
-      prbs_bits   <= live_prbs_bits;
-      prbs_reseed <= live_prbs_reseed;
+      words         <= live_words;
+      ffe_sat       <= live_ffe_sat;
+      prbs_err      <= live_prbs_err;
+      prbs_bits     <= live_prbs_bits;
+      prbs_reseed   <= live_prbs_reseed;
+      slip_forward  <= live_slip_forward;
+      slip_backward <= live_slip_backward;
+      dropped       <= live_dropped;
     end
   end
 
@@ -158,16 +185,31 @@ module fr_counters
       live_prbs_bits
   ) && prbs_reseed == $past(
       live_prbs_reseed
+  ) && slip_forward == $past(
+      live_slip_forward
+  ) && slip_backward == $past(
+      live_slip_backward
+  ) && dropped == $past(
+      live_dropped
   ));
 
   a_snapshot_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(
-      {words, ffe_sat, prbs_err, prbs_bits, prbs_reseed}
+      {words, ffe_sat, prbs_err, prbs_bits, prbs_reseed, slip_forward, slip_backward, dropped}
   ));
 
   a_counts_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {live_words, live_ffe_sat, live_prbs_err, live_prbs_bits, live_prbs_reseed}
+      {
+        live_words,
+        live_ffe_sat,
+        live_prbs_err,
+        live_prbs_bits,
+        live_prbs_reseed,
+        live_slip_forward,
+        live_slip_backward,
+        live_dropped
+      }
   ));
 `endif
 

@@ -1,10 +1,11 @@
 // ============================================================================
 // fr_regs.sv
-// APB4 register file with shadow and counters
+// APB4 register slave, decode and read mux
 // ============================================================================
 
 module fr_regs
   import fr_pkg::*;
+  import fr_regs_pkg::*;
 #(
     parameter type req_t = fr_pkg::fr_apb_req_t,
     parameter type rsp_t = fr_pkg::fr_apb_rsp_t
@@ -19,136 +20,6 @@ module fr_regs
     input  fr_status_t    status,
     input  fr_count_inc_t count_inc
 );
-
-  typedef logic [APB_DATA_W-1:0] word_t;
-  typedef logic [APB_ADDR_W-1:0] address_t;
-  typedef logic [APB_DATA_W/8-1:0] strobe_t;
-
-  // --------------------------------------------------------------------------
-  // Register map
-  // --------------------------------------------------------------------------
-  localparam address_t ID_OFFSET = 13'h000;
-  localparam address_t PARAM_OFFSET = 13'h004;
-  localparam address_t CTRL_OFFSET = 13'h008;
-  localparam address_t STATUS_OFFSET = 13'h00C;
-  localparam address_t MODE_OFFSET = 13'h010;
-  localparam address_t ALIGN_OFFSET = 13'h014;
-  localparam address_t ORDER_OFFSET = 13'h018;
-  localparam address_t AGC_OFFSET = 13'h01C;
-  localparam address_t TRIM_OFFSET = 13'h020;
-  localparam address_t FFE_TAP_LO_OFFSET = 13'h040;
-  localparam address_t FFE_TAP_HI_OFFSET = 13'h044;
-  localparam address_t FFE_CTRL_OFFSET = 13'h048;
-  localparam address_t DFE_OFFSET = 13'h04C;
-  localparam address_t THRESH_OFFSET = 13'h050;
-  localparam address_t CDR_MANUAL_OFFSET = 13'h060;
-  localparam address_t PRBS_CTRL_OFFSET = 13'h070;
-  localparam address_t CNT_CTRL_OFFSET = 13'h080;
-  localparam address_t CNT_WORDS_OFFSET = 13'h084;
-  localparam address_t CNT_FFE_SAT_OFFSET = 13'h088;
-  localparam address_t CNT_PRBS_ERR_OFFSET = 13'h08C;
-  localparam address_t CNT_PRBS_BITS_LO_OFFSET = 13'h090;
-  localparam address_t CNT_PRBS_BITS_HI_OFFSET = 13'h094;
-  localparam address_t CNT_PRBS_RESEED_OFFSET = 13'h098;
-
-  localparam word_t ID_VALUE = 32'h4652_0001;
-
-  localparam word_t ORDER_RESET = 32'h7654_3210;
-  localparam word_t AGC_RESET = 32'h0000_0080;
-  localparam word_t TRIM_RESET = 32'h0000_8000;
-  localparam word_t FFE_TAP_LO_RESET = 32'h0000_0040;
-  localparam word_t FFE_TAP_HI_RESET = 32'h0000_0000;
-  localparam word_t FFE_CTRL_RESET = 32'h0000_0006;
-  localparam word_t DFE_RESET = 32'h0000_0000;
-  localparam word_t THRESH_RESET = 32'h0030_00D0;
-  localparam word_t PRBS_CTRL_RESET = 32'h0004_0000 | word_t'(SYMBOLS / 2);
-
-  // Field positions
-  localparam int CTRL_DP_RESET_BIT = 0;
-  localparam int CTRL_APPLY_BIT = 1;
-  localparam int STATUS_DP_IN_RESET_BIT = 0;
-  localparam int STATUS_PRBS_LOCKED_BIT = 1;
-  localparam int MODE_NRZ_BIT = 0;
-  localparam int MODE_GRAY_BIT = 2;
-  localparam int MODE_PRECODE_BIT = 3;
-  localparam int ORDER_FIELD_W = 3;
-  localparam int ORDER_NIBBLE_W = 4;
-  localparam int TRIM_INDEX_W = 3;
-  localparam int TRIM_OFFSET_LSB = 0;
-  localparam int TRIM_GAIN_LSB = 8;
-  localparam int FFE_TAPS_PER_WORD = 4;
-  localparam int FFE_SHIFT_LSB = 0;
-  localparam int FFE_CURSOR_LSB = 8;
-  localparam int WORD_ERRORS_LSB = 0;
-  localparam int WORD_ERRORS_W = 9;
-  localparam int BAD_WORDS_LSB = 16;
-  localparam int BAD_WORDS_W = 8;
-  localparam int PRBS_RESEED_BIT = 31;
-  localparam int CNT_SNAPSHOT_BIT = 0;
-  localparam int CNT_CLEAR_BIT = 1;
-
-  localparam int COUNT_W = 32;
-  localparam int BITS_COUNT_W = 48;
-
-  // --------------------------------------------------------------------------
-  // Helpers
-  // --------------------------------------------------------------------------
-  function automatic word_t merge_bytes(input word_t current, input word_t written,
-                                        input strobe_t strobe);
-    word_t merged;
-    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      merged[8*lane+:8] = strobe[lane] ? written[8*lane+:8] : current[8*lane+:8];
-    end
-    return merged;
-  endfunction
-
-  // Every slot must be taken once, so the fields form a permutation exactly
-  // when their decoded slots cover all groups.
-  function automatic logic is_permutation(input word_t value);
-    logic [GROUPS-1:0] taken;
-    logic [ORDER_FIELD_W-1:0] field;
-    taken = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      field = value[ORDER_NIBBLE_W*g+:ORDER_FIELD_W];
-      for (int slot = 0; slot < GROUPS; slot++) begin
-        if (field == ORDER_FIELD_W'(slot)) taken[slot] = 1'b1;
-      end
-    end
-    return &taken;
-  endfunction
-
-  function automatic word_t order_word(input logic [GROUPS-1:0][GROUP_IDX_W-1:0] order);
-    word_t value;
-    value = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      value[ORDER_NIBBLE_W*g+:ORDER_FIELD_W] = ORDER_FIELD_W'(order[g]);
-    end
-    return value;
-  endfunction
-
-  function automatic fr_dp_cfg_t dp_reset_value();
-    fr_dp_cfg_t value;
-    value = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      value.order[g]       = ORDER_RESET[ORDER_NIBBLE_W*g+:GROUP_IDX_W];
-      value.trim_offset[g] = TRIM_RESET[TRIM_OFFSET_LSB+:SAMPLE_W];
-      value.trim_gain[g]   = TRIM_RESET[TRIM_GAIN_LSB+:GAIN_W];
-    end
-    value.agc_gain = AGC_RESET[GAIN_W-1:0];
-    for (int k = 0; k < FFE_TAPS_PER_WORD; k++) begin
-      value.ffe_tap[k]                   = FFE_TAP_LO_RESET[COEF_W*k+:COEF_W];
-      value.ffe_tap[k+FFE_TAPS_PER_WORD] = FFE_TAP_HI_RESET[COEF_W*k+:COEF_W];
-    end
-    value.ffe_shift  = FFE_CTRL_RESET[FFE_SHIFT_LSB+:FFE_SHIFT_W];
-    value.ffe_cursor = FFE_CTRL_RESET[FFE_CURSOR_LSB+:CURSOR_W];
-    value.dfe_h1     = DFE_RESET[COEF_W-1:0];
-    for (int j = 0; j < THRESHOLDS; j++) begin
-      value.thresh[j] = THRESH_RESET[SAMPLE_W*j+:SAMPLE_W];
-    end
-    return value;
-  endfunction
-
-  localparam fr_dp_cfg_t DP_CFG_RESET = dp_reset_value();
 
   // --------------------------------------------------------------------------
   // Transfer
@@ -169,58 +40,62 @@ module fr_regs
   assign unused_request_bits = ^{apb_req.paddr[1:0], apb_req.pprot};
 
   // --------------------------------------------------------------------------
-  // State
+  // Shadow and counter snapshots
   // --------------------------------------------------------------------------
-  fr_dp_cfg_t                     shadow;
-  fr_dp_cfg_t                     active;
-  logic                           dp_reset_bit;
-  logic       [      ALIGN_W-1:0] align;
-  logic       [       CODE_W-1:0] manual_code;
-  logic       [WORD_ERRORS_W-1:0] prbs_word_errors;
-  logic       [  BAD_WORDS_W-1:0] prbs_bad_words;
-  logic                           prbs_reseed_pulse;
+  fr_dp_cfg_t                    shadow;
 
-  logic       [      COUNT_W-1:0] snap_words;
-  logic       [      COUNT_W-1:0] snap_ffe_sat;
-  logic       [      COUNT_W-1:0] snap_prbs_err;
-  logic       [ BITS_COUNT_W-1:0] snap_prbs_bits;
-  logic       [      COUNT_W-1:0] snap_prbs_reseed;
+  logic       [     COUNT_W-1:0] snap_words;
+  logic       [     COUNT_W-1:0] snap_ffe_sat;
+  logic       [     COUNT_W-1:0] snap_prbs_err;
+  logic       [BITS_COUNT_W-1:0] snap_prbs_bits;
+  logic       [     COUNT_W-1:0] snap_prbs_reseed;
+  logic       [     COUNT_W-1:0] snap_slip_forward;
+  logic       [     COUNT_W-1:0] snap_slip_backward;
+  logic       [     COUNT_W-1:0] snap_dropped;
 
   // --------------------------------------------------------------------------
   // Read values
   // --------------------------------------------------------------------------
-  word_t                          param_value;
-  word_t                          ctrl_value;
-  word_t                          status_value;
-  word_t                          mode_value;
-  word_t                          align_value;
-  word_t                          order_value;
-  word_t                          agc_value;
-  word_t      [       GROUPS-1:0] trim_value;
-  word_t                          ffe_tap_lo_value;
-  word_t                          ffe_tap_hi_value;
-  word_t                          ffe_ctrl_value;
-  word_t                          dfe_value;
-  word_t                          thresh_value;
-  word_t                          cdr_manual_value;
-  word_t                          prbs_ctrl_value;
+  word_t                         param_value;
+  word_t                         ctrl_value;
+  word_t                         status_value;
+  word_t                         mode_value;
+  word_t                         align_value;
+  word_t                         order_value;
+  word_t                         agc_value;
+  word_t      [      GROUPS-1:0] trim_value;
+  word_t                         ffe_tap_lo_value;
+  word_t                         ffe_tap_hi_value;
+  word_t                         ffe_ctrl_value;
+  word_t                         dfe_value;
+  word_t                         thresh_value;
+  word_t                         cdr_manual_value;
+  word_t                         prbs_ctrl_value;
+  word_t                         cdr_ctrl_value;
+  word_t                         cdr_fd_value;
+  word_t                         cdr_lock_value;
+  word_t                         cdr_acq_value;
+  word_t                         afe_latency_value;
+  word_t                         cdr_phase_value;
+  word_t                         cdr_freq_value;
 
   always_comb begin
     param_value = {8'(RX_LATENCY), 8'(MLSE_BLOCKS), 8'(GROUPS), 8'(SYMBOLS)};
 
     ctrl_value = '0;
-    ctrl_value[CTRL_DP_RESET_BIT] = dp_reset_bit;
+    ctrl_value[CTRL_DP_RESET_BIT] = dp_reset;
 
     status_value = '0;
     status_value[STATUS_DP_IN_RESET_BIT] = status.dp_in_reset;
     status_value[STATUS_PRBS_LOCKED_BIT] = status.prbs_locked;
+    status_value[STATUS_CDR_LOCKED_BIT] = status.cdr_locked;
 
     mode_value = '0;
     mode_value[MODE_NRZ_BIT] = shadow.mode.nrz;
     mode_value[MODE_GRAY_BIT] = shadow.mode.gray;
     mode_value[MODE_PRECODE_BIT] = shadow.mode.precode;
 
-    align_value = APB_DATA_W'(align);
+    align_value = APB_DATA_W'(cfg.align);
 
     order_value = order_word(shadow.order);
 
@@ -248,11 +123,33 @@ module fr_regs
       thresh_value[SAMPLE_W*j+:SAMPLE_W] = shadow.thresh[j];
     end
 
-    cdr_manual_value = APB_DATA_W'(manual_code);
+    cdr_manual_value = APB_DATA_W'(cfg.manual_code);
 
     prbs_ctrl_value = '0;
-    prbs_ctrl_value[WORD_ERRORS_LSB+:WORD_ERRORS_W] = prbs_word_errors;
-    prbs_ctrl_value[BAD_WORDS_LSB+:BAD_WORDS_W] = prbs_bad_words;
+    prbs_ctrl_value[WORD_ERRORS_LSB+:WORD_ERRORS_W] = cfg.prbs_word_errors;
+    prbs_ctrl_value[BAD_WORDS_LSB+:BAD_WORDS_W] = cfg.prbs_bad_words;
+
+    cdr_ctrl_value = '0;
+    cdr_ctrl_value[CDR_LOOP_BIT] = cfg.cdr_loop;
+    cdr_ctrl_value[CDR_KP_LSB+:SHIFT_W] = cfg.cdr_kp;
+    cdr_ctrl_value[CDR_KI_LSB+:SHIFT_W] = cfg.cdr_ki;
+    cdr_ctrl_value[CDR_KP_ACQ_LSB+:SHIFT_W] = cfg.cdr_kp_acq;
+    cdr_ctrl_value[CDR_KI_ACQ_LSB+:SHIFT_W] = cfg.cdr_ki_acq;
+
+    cdr_fd_value = '0;
+    cdr_fd_value[FD_STEP_LSB+:FD_STEP_W] = cfg.cdr_fd_step;
+    cdr_fd_value[OPEN_MIN_LSB+:OPEN_MIN_W] = cfg.cdr_open_min;
+    cdr_fd_value[CLOSE_WORDS_LSB+:CLOSE_WORDS_W] = cfg.cdr_close_words;
+
+    cdr_lock_value = APB_DATA_W'(cfg.cdr_lock_words);
+
+    cdr_acq_value = APB_DATA_W'(cfg.cdr_acq_clocks);
+
+    afe_latency_value = APB_DATA_W'(cfg.afe_latency);
+
+    cdr_phase_value = APB_DATA_W'(status.cdr_phase);
+
+    cdr_freq_value = APB_DATA_W'(signed'(status.cdr_freq));
   end
 
   // --------------------------------------------------------------------------
@@ -282,23 +179,26 @@ module fr_regs
         read_only  = 1'b1;
         read_value = param_value;
       end
-      CTRL_OFFSET:       read_value = ctrl_value;
+      CTRL_OFFSET:        read_value = ctrl_value;
       STATUS_OFFSET: begin
         read_only  = 1'b1;
         read_value = status_value;
       end
-      MODE_OFFSET:       read_value = mode_value;
-      ALIGN_OFFSET:      read_value = align_value;
-      ORDER_OFFSET:      read_value = order_value;
-      AGC_OFFSET:        read_value = agc_value;
-      FFE_TAP_LO_OFFSET: read_value = ffe_tap_lo_value;
-      FFE_TAP_HI_OFFSET: read_value = ffe_tap_hi_value;
-      FFE_CTRL_OFFSET:   read_value = ffe_ctrl_value;
-      DFE_OFFSET:        read_value = dfe_value;
-      THRESH_OFFSET:     read_value = thresh_value;
-      CDR_MANUAL_OFFSET: read_value = cdr_manual_value;
-      PRBS_CTRL_OFFSET:  read_value = prbs_ctrl_value;
-      CNT_CTRL_OFFSET:   read_value = '0;
+      MODE_OFFSET:        read_value = mode_value;
+      ALIGN_OFFSET:       read_value = align_value;
+      ORDER_OFFSET:       read_value = order_value;
+      AGC_OFFSET:         read_value = agc_value;
+      FFE_TAP_LO_OFFSET:  read_value = ffe_tap_lo_value;
+      FFE_TAP_HI_OFFSET:  read_value = ffe_tap_hi_value;
+      FFE_CTRL_OFFSET:    read_value = ffe_ctrl_value;
+      DFE_OFFSET:         read_value = dfe_value;
+      THRESH_OFFSET:      read_value = thresh_value;
+      CDR_MANUAL_OFFSET:  read_value = cdr_manual_value;
+      CDR_CTRL_OFFSET:    read_value = cdr_ctrl_value;
+      CDR_FD_OFFSET:      read_value = cdr_fd_value;
+      CDR_LOCK_OFFSET:    read_value = cdr_lock_value;
+      PRBS_CTRL_OFFSET:   read_value = prbs_ctrl_value;
+      CNT_CTRL_OFFSET:    read_value = '0;
       CNT_WORDS_OFFSET: begin
         read_only  = 1'b1;
         read_value = snap_words;
@@ -323,6 +223,28 @@ module fr_regs
         read_only  = 1'b1;
         read_value = snap_prbs_reseed;
       end
+      CNT_SLIP_FWD_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = snap_slip_forward;
+      end
+      CNT_SLIP_BWD_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = snap_slip_backward;
+      end
+      CNT_DROPPED_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = snap_dropped;
+      end
+      CDR_ACQ_OFFSET:     read_value = cdr_acq_value;
+      AFE_LATENCY_OFFSET: read_value = afe_latency_value;
+      CDR_PHASE_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = cdr_phase_value;
+      end
+      CDR_FREQ_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = cdr_freq_value;
+      end
       default: begin
         if (trim_hit) begin
           read_value = trim_value[trim_index[GROUP_IDX_W-1:0]];
@@ -339,173 +261,87 @@ module fr_regs
   word_t write_value;
   word_t order_merged;
   logic [ALIGN_W-1:0] align_merged;
+  logic [AFE_LAT_W-1:0] afe_latency_merged;
   logic order_invalid;
   logic align_invalid;
+  logic afe_latency_invalid;
   logic error;
   logic write;
 
   assign write_value = merge_bytes(read_value, apb_req.pwdata, apb_req.pstrb);
 
-  // ORDER and ALIGN are checked on their own merged values to keep the read
-  // data mux out of the write-enable path.
+  // ORDER, ALIGN and AFE_LATENCY are checked on their own merged values to
+  // keep the read data mux out of the write-enable path.
   assign order_merged = merge_bytes(order_value, apb_req.pwdata, apb_req.pstrb);
-  assign align_merged = apb_req.pstrb[0] ? apb_req.pwdata[ALIGN_W-1:0] : align;
+  assign align_merged = apb_req.pstrb[0] ? apb_req.pwdata[ALIGN_W-1:0] : cfg.align;
+  assign afe_latency_merged = apb_req.pstrb[0] ? apb_req.pwdata[AFE_LAT_W-1:0] : cfg.afe_latency;
 
   assign order_invalid = (address == ORDER_OFFSET) && !is_permutation(order_merged);
   assign align_invalid = (address == ALIGN_OFFSET)
                       && ({1'b0, align_merged} >= (ALIGN_W + 1)'(SYMBOLS));
+  assign afe_latency_invalid = (address == AFE_LATENCY_OFFSET)
+                            && ((afe_latency_merged < AFE_LAT_W'(AFE_LATENCY_MIN))
+                            || (afe_latency_merged > AFE_LAT_W'(AFE_LAT_MAX)));
 
-  assign error = !mapped || (apb_req.pwrite && (read_only || order_invalid || align_invalid));
+  assign error = !mapped || (apb_req.pwrite
+              && (read_only || order_invalid || align_invalid || afe_latency_invalid));
   assign write = access && apb_req.pwrite && !error;
 
   // --------------------------------------------------------------------------
   // Write enables and commands
   // --------------------------------------------------------------------------
-  logic              write_ctrl;
-  logic              write_mode;
-  logic              write_align;
-  logic              write_order;
-  logic              write_agc;
-  logic [GROUPS-1:0] write_trim;
-  logic              write_ffe_tap_lo;
-  logic              write_ffe_tap_hi;
-  logic              write_ffe_ctrl;
-  logic              write_dfe;
-  logic              write_thresh;
-  logic              write_cdr_manual;
-  logic              write_prbs_ctrl;
-  logic              write_cnt_ctrl;
-
-  logic              apply;
-  logic              prbs_reseed_request;
-  logic              snapshot;
-  logic              clear;
-
-  assign write_ctrl       = write && (address == CTRL_OFFSET);
-  assign write_mode       = write && (address == MODE_OFFSET);
-  assign write_align      = write && (address == ALIGN_OFFSET);
-  assign write_order      = write && (address == ORDER_OFFSET);
-  assign write_agc        = write && (address == AGC_OFFSET);
-  assign write_ffe_tap_lo = write && (address == FFE_TAP_LO_OFFSET);
-  assign write_ffe_tap_hi = write && (address == FFE_TAP_HI_OFFSET);
-  assign write_ffe_ctrl   = write && (address == FFE_CTRL_OFFSET);
-  assign write_dfe        = write && (address == DFE_OFFSET);
-  assign write_thresh     = write && (address == THRESH_OFFSET);
-  assign write_cdr_manual = write && (address == CDR_MANUAL_OFFSET);
-  assign write_prbs_ctrl  = write && (address == PRBS_CTRL_OFFSET);
-  assign write_cnt_ctrl   = write && (address == CNT_CTRL_OFFSET);
+  fr_regs_write_t write_enable;
+  logic           write_cnt_ctrl;
+  logic           apply;
+  logic           prbs_reseed_request;
+  logic           snapshot;
+  logic           clear;
 
   always_comb begin
+    write_enable             = '0;
+    write_enable.ctrl        = write && (address == CTRL_OFFSET);
+    write_enable.mode        = write && (address == MODE_OFFSET);
+    write_enable.align       = write && (address == ALIGN_OFFSET);
+    write_enable.order       = write && (address == ORDER_OFFSET);
+    write_enable.agc         = write && (address == AGC_OFFSET);
+    write_enable.ffe_tap_lo  = write && (address == FFE_TAP_LO_OFFSET);
+    write_enable.ffe_tap_hi  = write && (address == FFE_TAP_HI_OFFSET);
+    write_enable.ffe_ctrl    = write && (address == FFE_CTRL_OFFSET);
+    write_enable.dfe         = write && (address == DFE_OFFSET);
+    write_enable.thresh      = write && (address == THRESH_OFFSET);
+    write_enable.cdr_manual  = write && (address == CDR_MANUAL_OFFSET);
+    write_enable.prbs_ctrl   = write && (address == PRBS_CTRL_OFFSET);
+    write_enable.cdr_ctrl    = write && (address == CDR_CTRL_OFFSET);
+    write_enable.cdr_fd      = write && (address == CDR_FD_OFFSET);
+    write_enable.cdr_lock    = write && (address == CDR_LOCK_OFFSET);
+    write_enable.cdr_acq     = write && (address == CDR_ACQ_OFFSET);
+    write_enable.afe_latency = write && (address == AFE_LATENCY_OFFSET);
     for (int g = 0; g < GROUPS; g++) begin
-      write_trim[g] = write && trim_hit && (trim_index == TRIM_INDEX_W'(g));
+      write_enable.trim[g] = write && trim_hit && (trim_index == TRIM_INDEX_W'(g));
     end
   end
 
-  assign apply               = write_ctrl && write_value[CTRL_APPLY_BIT];
-  assign prbs_reseed_request = write_prbs_ctrl && write_value[PRBS_RESEED_BIT];
+  assign write_cnt_ctrl      = write && (address == CNT_CTRL_OFFSET);
+  assign apply               = write_enable.ctrl && write_value[CTRL_APPLY_BIT];
+  assign prbs_reseed_request = write_enable.prbs_ctrl && write_value[PRBS_RESEED_BIT];
   assign snapshot            = write_cnt_ctrl && write_value[CNT_SNAPSHOT_BIT];
   assign clear               = write_cnt_ctrl && write_value[CNT_CLEAR_BIT];
 
   // --------------------------------------------------------------------------
-  // Plain registers
+  // Settings registers
   // --------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dp_reset_bit      <= 1'b1;
-      align             <= '0;
-      manual_code       <= '0;
-      prbs_word_errors  <= PRBS_CTRL_RESET[WORD_ERRORS_LSB+:WORD_ERRORS_W];
-      prbs_bad_words    <= PRBS_CTRL_RESET[BAD_WORDS_LSB+:BAD_WORDS_W];
-      prbs_reseed_pulse <= 1'b0;
-    end else begin
-      if (write_ctrl) begin
-        dp_reset_bit <= write_value[CTRL_DP_RESET_BIT];
-      end
-
-      if (write_align) begin
-        align <= write_value[ALIGN_W-1:0];
-      end
-
-      if (write_cdr_manual) begin
-        manual_code <= write_value[CODE_W-1:0];
-      end
-
-      if (write_prbs_ctrl) begin
-        prbs_word_errors <= write_value[WORD_ERRORS_LSB+:WORD_ERRORS_W];
-        prbs_bad_words   <= write_value[BAD_WORDS_LSB+:BAD_WORDS_W];
-      end
-
-      prbs_reseed_pulse <= prbs_reseed_request;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Shadow
-  // --------------------------------------------------------------------------
-  // MODE.MLSE is reserved, so the shadow bit keeps its reset value of zero.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow <= DP_CFG_RESET;
-    end else begin
-      if (write_mode) begin
-        shadow.mode.nrz     <= write_value[MODE_NRZ_BIT];
-        shadow.mode.gray    <= write_value[MODE_GRAY_BIT];
-        shadow.mode.precode <= write_value[MODE_PRECODE_BIT];
-      end
-
-      if (write_order) begin
-        for (int g = 0; g < GROUPS; g++) begin
-          shadow.order[g] <= write_value[ORDER_NIBBLE_W*g+:GROUP_IDX_W];
-        end
-      end
-
-      if (write_agc) begin
-        shadow.agc_gain <= write_value[GAIN_W-1:0];
-      end
-
-      for (int g = 0; g < GROUPS; g++) begin
-        if (write_trim[g]) begin
-          shadow.trim_offset[g] <= write_value[TRIM_OFFSET_LSB+:SAMPLE_W];
-          shadow.trim_gain[g]   <= write_value[TRIM_GAIN_LSB+:GAIN_W];
-        end
-      end
-
-      for (int k = 0; k < FFE_TAPS_PER_WORD; k++) begin
-        if (write_ffe_tap_lo) begin
-          shadow.ffe_tap[k] <= write_value[COEF_W*k+:COEF_W];
-        end
-        if (write_ffe_tap_hi) begin
-          shadow.ffe_tap[k+FFE_TAPS_PER_WORD] <= write_value[COEF_W*k+:COEF_W];
-        end
-      end
-
-      if (write_ffe_ctrl) begin
-        shadow.ffe_shift  <= write_value[FFE_SHIFT_LSB+:FFE_SHIFT_W];
-        shadow.ffe_cursor <= write_value[FFE_CURSOR_LSB+:CURSOR_W];
-      end
-
-      if (write_dfe) begin
-        shadow.dfe_h1 <= write_value[COEF_W-1:0];
-      end
-
-      if (write_thresh) begin
-        for (int j = 0; j < THRESHOLDS; j++) begin
-          shadow.thresh[j] <= write_value[SAMPLE_W*j+:SAMPLE_W];
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Active set
-  // --------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active <= DP_CFG_RESET;
-    end else if (apply) begin
-      active <= shadow;
-    end
-  end
+  fr_regs_file u_file (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (write_enable),
+      .write_value        (write_value),
+      .apply              (apply),
+      .prbs_reseed_request(prbs_reseed_request),
+      .shadow             (shadow),
+      .cfg                (cfg),
+      .dp_reset           (dp_reset),
+      .cmd                (cmd)
+  );
 
   // --------------------------------------------------------------------------
   // Counters
@@ -514,37 +350,24 @@ module fr_regs
       .COUNT_W     (COUNT_W),
       .BITS_COUNT_W(BITS_COUNT_W)
   ) u_counters (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .count_inc  (count_inc),
-      .snapshot   (snapshot),
-      .clear      (clear),
-      .words      (snap_words),
-      .ffe_sat    (snap_ffe_sat),
-      .prbs_err   (snap_prbs_err),
-      .prbs_bits  (snap_prbs_bits),
-      .prbs_reseed(snap_prbs_reseed)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_inc    (count_inc),
+      .snapshot     (snapshot),
+      .clear        (clear),
+      .words        (snap_words),
+      .ffe_sat      (snap_ffe_sat),
+      .prbs_err     (snap_prbs_err),
+      .prbs_bits    (snap_prbs_bits),
+      .prbs_reseed  (snap_prbs_reseed),
+      .slip_forward (snap_slip_forward),
+      .slip_backward(snap_slip_backward),
+      .dropped      (snap_dropped)
   );
 
   // --------------------------------------------------------------------------
-  // Outputs
+  // Response
   // --------------------------------------------------------------------------
-  always_comb begin
-    cfg                  = '0;
-    cfg.dp               = active;
-    cfg.align            = align;
-    cfg.manual_code      = manual_code;
-    cfg.prbs_word_errors = prbs_word_errors;
-    cfg.prbs_bad_words   = prbs_bad_words;
-  end
-
-  assign dp_reset = dp_reset_bit;
-
-  always_comb begin
-    cmd             = '0;
-    cmd.prbs_reseed = prbs_reseed_pulse;
-  end
-
   always_comb begin
     apb_rsp         = '0;
     apb_rsp.prdata  = (read_access && mapped) ? read_value : '0;
@@ -581,47 +404,16 @@ module fr_regs
   // Reads and rejected writes change nothing
   a_read_keeps_state :
   assert property (@(posedge clk) disable iff (!rst_n) read_access |=> $stable(
-      {shadow, active, dp_reset_bit, align, manual_code, prbs_word_errors, prbs_bad_words}
-  ) && !prbs_reseed_pulse);
+      {shadow, cfg, dp_reset}
+  ) && !cmd.prbs_reseed);
 
   a_error_keeps_state :
   assert property (@(posedge clk) disable iff (!rst_n) access && error |=> $stable(
-      {shadow, active, dp_reset_bit, align, manual_code, prbs_word_errors, prbs_bad_words}
-  ) && !prbs_reseed_pulse);
+      {shadow, cfg, dp_reset}
+  ) && !cmd.prbs_reseed);
 
   a_error_no_command :
   assert property (@(posedge clk) access && error |-> !apply && !snapshot && !clear);
-
-  // Active set moves only with APPLY
-  a_apply_loads_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) apply |=> active == $past(shadow));
-
-  a_active_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !apply |=> $stable(active));
-
-  // Reseed pulse is high for the one clock after its write
-  a_reseed_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) prbs_reseed_request |=> cmd.prbs_reseed ##1
-      !cmd.prbs_reseed);
-
-  a_reseed_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.prbs_reseed |-> $past(
-      prbs_reseed_request
-  ));
-
-  // Legal settings only
-  a_mlse_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) !shadow.mode.mlse && !active.mode.mlse);
-
-  a_order_permutation :
-  assert property (@(posedge clk) disable iff (!rst_n) is_permutation(
-      order_word(shadow.order)
-  ) && is_permutation(
-      order_word(active.order)
-  ));
-
-  a_align_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, align} < (ALIGN_W + 1)'(SYMBOLS));
 `endif
 
 endmodule

@@ -1,0 +1,261 @@
+// ============================================================================
+// fr_regs_file.sv
+// Shadow, active set and settings registers
+// ============================================================================
+
+module fr_regs_file
+  import fr_pkg::*;
+  import fr_regs_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  fr_regs_write_t write_enable,
+    input  word_t          write_value,
+    input  logic           apply,
+    input  logic           prbs_reseed_request,
+    output fr_dp_cfg_t     shadow,
+    output fr_cfg_t        cfg,
+    output logic           dp_reset,
+    output fr_cmd_t        cmd
+);
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  fr_dp_cfg_t                     active;
+  logic                           dp_reset_bit;
+  logic       [      ALIGN_W-1:0] align;
+  logic       [       CODE_W-1:0] manual_code;
+  logic       [WORD_ERRORS_W-1:0] prbs_word_errors;
+  logic       [  BAD_WORDS_W-1:0] prbs_bad_words;
+  logic                           prbs_reseed_pulse;
+
+  logic                           cdr_loop;
+  logic       [      SHIFT_W-1:0] cdr_kp;
+  logic       [      SHIFT_W-1:0] cdr_ki;
+  logic       [      SHIFT_W-1:0] cdr_kp_acq;
+  logic       [      SHIFT_W-1:0] cdr_ki_acq;
+  logic       [    FD_STEP_W-1:0] cdr_fd_step;
+  logic       [   OPEN_MIN_W-1:0] cdr_open_min;
+  logic       [ LOCK_WORDS_W-1:0] cdr_lock_words;
+  logic       [CLOSE_WORDS_W-1:0] cdr_close_words;
+  logic       [ ACQ_CLOCKS_W-1:0] cdr_acq_clocks;
+  logic       [    AFE_LAT_W-1:0] afe_latency;
+
+  // --------------------------------------------------------------------------
+  // Plain registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_reset_bit      <= 1'b1;
+      align             <= '0;
+      manual_code       <= '0;
+      prbs_word_errors  <= PRBS_CTRL_RESET[WORD_ERRORS_LSB+:WORD_ERRORS_W];
+      prbs_bad_words    <= PRBS_CTRL_RESET[BAD_WORDS_LSB+:BAD_WORDS_W];
+      prbs_reseed_pulse <= 1'b0;
+    end else begin
+      if (write_enable.ctrl) begin
+        dp_reset_bit <= write_value[CTRL_DP_RESET_BIT];
+      end
+
+      if (write_enable.align) begin
+        align <= write_value[ALIGN_W-1:0];
+      end
+
+      if (write_enable.cdr_manual) begin
+        manual_code <= write_value[CODE_W-1:0];
+      end
+
+      if (write_enable.prbs_ctrl) begin
+        prbs_word_errors <= write_value[WORD_ERRORS_LSB+:WORD_ERRORS_W];
+        prbs_bad_words   <= write_value[BAD_WORDS_LSB+:BAD_WORDS_W];
+      end
+
+      prbs_reseed_pulse <= prbs_reseed_request;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Clock recovery settings
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cdr_loop        <= 1'b0;
+      cdr_kp          <= SHIFT_W'(KP_RESET);
+      cdr_ki          <= SHIFT_W'(KI_RESET);
+      cdr_kp_acq      <= SHIFT_W'(KP_ACQ_RESET);
+      cdr_ki_acq      <= SHIFT_W'(KI_ACQ_RESET);
+      cdr_fd_step     <= FD_STEP_W'(FD_STEP_RESET);
+      cdr_open_min    <= OPEN_MIN_W'(OPEN_MIN_RESET);
+      cdr_close_words <= CLOSE_WORDS_W'(CLOSE_WORDS_RESET);
+      cdr_lock_words  <= LOCK_WORDS_W'(LOCK_WORDS_RESET);
+      cdr_acq_clocks  <= ACQ_CLOCKS_W'(ACQ_CLOCKS_RESET);
+      afe_latency     <= AFE_LAT_W'(AFE_LATENCY_RESET);
+    end else begin
+      if (write_enable.cdr_ctrl) begin
+        cdr_loop   <= write_value[CDR_LOOP_BIT];
+        cdr_kp     <= write_value[CDR_KP_LSB+:SHIFT_W];
+        cdr_ki     <= write_value[CDR_KI_LSB+:SHIFT_W];
+        cdr_kp_acq <= write_value[CDR_KP_ACQ_LSB+:SHIFT_W];
+        cdr_ki_acq <= write_value[CDR_KI_ACQ_LSB+:SHIFT_W];
+      end
+
+      if (write_enable.cdr_fd) begin
+        cdr_fd_step     <= write_value[FD_STEP_LSB+:FD_STEP_W];
+        cdr_open_min    <= write_value[OPEN_MIN_LSB+:OPEN_MIN_W];
+        cdr_close_words <= write_value[CLOSE_WORDS_LSB+:CLOSE_WORDS_W];
+      end
+
+      if (write_enable.cdr_lock) begin
+        cdr_lock_words <= write_value[LOCK_WORDS_W-1:0];
+      end
+
+      if (write_enable.cdr_acq) begin
+        cdr_acq_clocks <= write_value[ACQ_CLOCKS_W-1:0];
+      end
+
+      if (write_enable.afe_latency) begin
+        afe_latency <= write_value[AFE_LAT_W-1:0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Shadow
+  // --------------------------------------------------------------------------
+  // MODE.MLSE is reserved, so the shadow bit keeps its reset value of zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow <= DP_CFG_RESET;
+    end else begin
+      if (write_enable.mode) begin
+        shadow.mode.nrz     <= write_value[MODE_NRZ_BIT];
+        shadow.mode.gray    <= write_value[MODE_GRAY_BIT];
+        shadow.mode.precode <= write_value[MODE_PRECODE_BIT];
+      end
+
+      if (write_enable.order) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          shadow.order[g] <= write_value[ORDER_NIBBLE_W*g+:GROUP_IDX_W];
+        end
+      end
+
+      if (write_enable.agc) begin
+        shadow.agc_gain <= write_value[GAIN_W-1:0];
+      end
+
+      for (int g = 0; g < GROUPS; g++) begin
+        if (write_enable.trim[g]) begin
+          shadow.trim_offset[g] <= write_value[TRIM_OFFSET_LSB+:SAMPLE_W];
+          shadow.trim_gain[g]   <= write_value[TRIM_GAIN_LSB+:GAIN_W];
+        end
+      end
+
+      for (int k = 0; k < FFE_TAPS_PER_WORD; k++) begin
+        if (write_enable.ffe_tap_lo) begin
+          shadow.ffe_tap[k] <= write_value[COEF_W*k+:COEF_W];
+        end
+        if (write_enable.ffe_tap_hi) begin
+          shadow.ffe_tap[k+FFE_TAPS_PER_WORD] <= write_value[COEF_W*k+:COEF_W];
+        end
+      end
+
+      if (write_enable.ffe_ctrl) begin
+        shadow.ffe_shift  <= write_value[FFE_SHIFT_LSB+:FFE_SHIFT_W];
+        shadow.ffe_cursor <= write_value[FFE_CURSOR_LSB+:CURSOR_W];
+      end
+
+      if (write_enable.dfe) begin
+        shadow.dfe_h1 <= write_value[COEF_W-1:0];
+      end
+
+      if (write_enable.thresh) begin
+        for (int j = 0; j < THRESHOLDS; j++) begin
+          shadow.thresh[j] <= write_value[SAMPLE_W*j+:SAMPLE_W];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Active set
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= DP_CFG_RESET;
+    end else if (apply) begin
+      active <= shadow;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  always_comb begin
+    cfg                  = '0;
+    cfg.dp               = active;
+    cfg.align            = align;
+    cfg.manual_code      = manual_code;
+    cfg.prbs_word_errors = prbs_word_errors;
+    cfg.prbs_bad_words   = prbs_bad_words;
+    cfg.cdr_loop         = cdr_loop;
+    cfg.cdr_kp           = cdr_kp;
+    cfg.cdr_ki           = cdr_ki;
+    cfg.cdr_kp_acq       = cdr_kp_acq;
+    cfg.cdr_ki_acq       = cdr_ki_acq;
+    cfg.cdr_fd_step      = cdr_fd_step;
+    cfg.cdr_open_min     = cdr_open_min;
+    cfg.cdr_lock_words   = cdr_lock_words;
+    cfg.cdr_close_words  = cdr_close_words;
+    cfg.cdr_acq_clocks   = cdr_acq_clocks;
+    cfg.afe_latency      = afe_latency;
+  end
+
+  assign dp_reset = dp_reset_bit;
+
+  always_comb begin
+    cmd             = '0;
+    cmd.prbs_reseed = prbs_reseed_pulse;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Active set moves only with APPLY
+  a_apply_loads_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |=> active == $past(shadow));
+
+  a_active_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !apply |=> $stable(active));
+
+  // Reseed pulse is high for the one clock after its write
+  a_reseed_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) prbs_reseed_request |=> cmd.prbs_reseed ##1
+      !cmd.prbs_reseed);
+
+  a_reseed_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.prbs_reseed |-> $past(
+      prbs_reseed_request
+  ));
+
+  // Legal settings only
+  a_mlse_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) !shadow.mode.mlse && !active.mode.mlse);
+
+  a_order_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) is_permutation(
+      order_word(shadow.order)
+  ) && is_permutation(
+      order_word(active.order)
+  ));
+
+  a_align_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, align} < (ALIGN_W + 1)'(SYMBOLS));
+
+  a_afe_latency_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) afe_latency >= AFE_LAT_W'(AFE_LATENCY_MIN)
+      && afe_latency <= AFE_LAT_W'(AFE_LAT_MAX));
+`endif
+
+endmodule
