@@ -43,6 +43,7 @@ void fr_channel_init(fr_channel *channel, int symbols, int groups, uint32_t seed
   channel->groups = groups;
   channel->afe_latency = 2;
   channel->quantize = 1;
+  channel->noise_rms = -1.0;
   default_array(channel, "pulse");
   default_array(channel, "afe_order");
   default_array(channel, "adc_gain");
@@ -110,6 +111,7 @@ int fr_channel_key(fr_channel *channel, const char *name, int index, double valu
   }
   if (!strcmp(name, "snr_db")) {
     channel->snr_db = value;
+    channel->noise_rms = -1.0;
     channel->noise_on = 1;
     return 0;
   }
@@ -129,8 +131,23 @@ int fr_channel_key(fr_channel *channel, const char *name, int index, double valu
     channel->delay = value;
     return 0;
   }
+  if (!strcmp(name, "noise_rms")) {
+    if (value < 0.0) return -2;
+    channel->noise_rms = value;
+    channel->noise_on = 1;
+    return 0;
+  }
+  if (!strcmp(name, "phase_step")) {
+    channel->phase_step = value;
+    return 0;
+  }
+  if (!strcmp(name, "phase_step_word")) {
+    if (value != floor(value) || value < 0) return -2;
+    channel->phase_step_word = (int64_t)value;
+    return 0;
+  }
   if (!strcmp(name, "afe_latency")) {
-    if (value != floor(value) || value < 1 || value > 16) return -2;
+    if (value != floor(value) || value < 2 || value > 16) return -2;
     channel->afe_latency = (int)value;
     return 0;
   }
@@ -185,6 +202,7 @@ double fr_channel_sigma(const fr_channel *channel) {
   double power = 0.0;
 
   if (!channel->noise_on) return 0.0;
+  if (channel->noise_rms >= 0.0) return channel->noise_rms;
   for (int k = 0; k < FR_PULSE_TAPS; k++) power += channel->pulse[k] * channel->pulse[k];
   return sqrt(energy * power / pow(10.0, channel->snr_db / 10.0));
 }
@@ -208,7 +226,8 @@ static double received(fr_channel *channel, double tau, int length) {
   double fraction = tau - (double)whole;
   int first = -channel->pulse_main - SINC_HALF_SPAN;
   int last = length - 1 - channel->pulse_main + SINC_HALF_SPAN;
-  double sin_pi_f = sin(PI * fraction);
+  double weight[2 * SINC_HALF_SPAN];
+  double sin_pi_f;
   double sum = 0.0;
 
   while (channel->next_symbol <= whole - first + 1) transmit(channel);
@@ -221,13 +240,18 @@ static double received(fr_channel *channel, double tau, int length) {
     return sum;
   }
 
+  /* kernel at every tap offset it reaches */
+  sin_pi_f = sin(PI * fraction);
+  for (int offset = -SINC_HALF_SPAN; offset < SINC_HALF_SPAN; offset++)
+    weight[offset + SINC_HALF_SPAN] = kernel(offset + fraction, sin_pi_f, offset & 1);
+
   /* band-limited interpolation between taps */
   for (int q = first; q <= last; q++) {
     double response = 0.0;
     for (int j = 0; j < length; j++) {
       int offset = q - (j - channel->pulse_main);
-      if (channel->pulse[j] == 0.0) continue;
-      response += channel->pulse[j] * kernel(offset + fraction, sin_pi_f, offset & 1);
+      if (channel->pulse[j] == 0.0 || offset < -SINC_HALF_SPAN || offset >= SINC_HALF_SPAN) continue;
+      response += channel->pulse[j] * weight[offset + SINC_HALF_SPAN];
     }
     if (response != 0.0) sum += response * amplitude(channel, whole - q);
   }
@@ -247,13 +271,13 @@ static void check_order(const fr_channel *channel) {
   }
 }
 
-/* The code handed to a step was on pi_code one edge before the capture, so
- * it waits afe_latency - 1 steps before use. */
+/* A step receives the code that the block drove after edge t-2, which is
+ * the one that latency 2 applies, so it waits afe_latency - 2 more steps. */
 static int afe_code(fr_channel *channel, int code) {
-  int depth = channel->afe_latency - 1;
+  int depth = channel->afe_latency - 2;
   int used;
 
-  if (depth == 0) return code;
+  if (depth <= 0) return code;
   used = channel->code_queue[depth - 1];
   for (int i = depth - 1; i > 0; i--) channel->code_queue[i] = channel->code_queue[i - 1];
   channel->code_queue[0] = code;
@@ -263,7 +287,7 @@ static int afe_code(fr_channel *channel, int code) {
 static void track_slip(fr_channel *channel, int code) {
   int step = (code - channel->last_code) & 127;
 
-  if (step > 64) step -= 128;
+  if (step >= 64) step -= 128;
   channel->unwrapped += step;
   channel->last_code = code;
 
@@ -277,21 +301,36 @@ static void track_slip(fr_channel *channel, int code) {
   }
 }
 
+/* The code handed to the first step after rst_n may have been sampled before
+ * pi_code fell, so that step takes 0 as the AFE's own register would. */
+void fr_channel_restart(fr_channel *channel) {
+  memset(channel->code_queue, 0, sizeof channel->code_queue);
+  channel->last_code = 0;
+  channel->unwrapped = 0;
+  channel->restarted = 1;
+}
+
 void fr_channel_step(fr_channel *channel, int code) {
   int per_group = channel->symbols / channel->groups;
   double sigma = fr_channel_sigma(channel);
   double rate = 1.0 + channel->ppm * 1e-6;
   double omega = 2.0 * PI * channel->sj_freq * 1e6 / SYMBOL_RATE_HZ;
+  double offset;
   int length = FR_PULSE_TAPS;
 
   check_order(channel);
   while (length > 1 && channel->pulse[length - 1] == 0.0) length--;
+  if (channel->restarted) code = 0;
+  channel->restarted = 0;
   track_slip(channel, afe_code(channel, code & 127));
+  offset = channel->unwrapped / 128.0 + channel->delay;
+  if (channel->word >= channel->phase_step_word) offset += channel->phase_step;
 
   for (int g = 0; g < channel->groups; g++) {
     for (int j = 0; j < per_group; j++) {
-      int64_t slot = channel->word * channel->symbols + channel->groups * j + channel->afe_order[g];
-      double instant = (double)slot + channel->unwrapped / 128.0 + channel->delay;
+      int time_slot = channel->groups * j + channel->afe_order[g];
+      int64_t slot = channel->word * channel->symbols + time_slot;
+      double instant = (double)slot + offset;
       double tau = instant * rate;
       double x;
       int quantized;
@@ -309,6 +348,11 @@ void fr_channel_step(fr_channel *channel, int code) {
         quantized = (int)floor(x + 0.5);
       channel->sample[g * per_group + j] = quantized;
       channel->analog[g * per_group + j] = channel->quantize ? (double)quantized : x;
+
+      /* the symbol whose main cursor lies nearest the instant */
+      channel->sample_symbol[g * per_group + j] = (int64_t)floor(tau + 0.5);
+      channel->slot_symbol[time_slot] = (int64_t)floor(tau + 0.5);
+      channel->slot_phase[time_slot] = tau - (double)slot;
     }
   }
   channel->word++;

@@ -23,7 +23,13 @@
 #define FR_APPLY_LATENCY   3
 #define FR_RELEASE_LATENCY 3
 #define FR_COUNT_LATENCY   4
+#define FR_LOOP_LATENCY    9
 #define FR_SYNC_EDGES      2
+
+/* slip of an ADC word */
+#define FR_SLIP_NONE       0
+#define FR_SLIP_FORWARD    1
+#define FR_SLIP_BACKWARD   2
 
 /* ----------------------------------------------------------------------------
  * Number formats
@@ -74,6 +80,9 @@ typedef struct {
   double adc_offset[FR_MAX_GROUPS];
   int    afe_latency;
   int    quantize;
+  double noise_rms;
+  double phase_step;
+  int64_t phase_step_word;
 
   /* transmitter */
   fr_random data_random;
@@ -85,6 +94,7 @@ typedef struct {
 
   /* AFE phase */
   int     code_queue[16];
+  int     restarted;
   int     last_code;
   int     unwrapped;
   int64_t forward_slips;
@@ -92,14 +102,20 @@ typedef struct {
   int64_t word;
 
   /* word captured at the next edge, [group][sample] */
-  int    sample[FR_MAX_SYMBOLS];
-  double analog[FR_MAX_SYMBOLS];
+  int     sample[FR_MAX_SYMBOLS];
+  double  analog[FR_MAX_SYMBOLS];
+  int64_t sample_symbol[FR_MAX_SYMBOLS];
+
+  /* the same word in time order */
+  int64_t slot_symbol[FR_MAX_SYMBOLS];
+  double  slot_phase[FR_MAX_SYMBOLS];
 } fr_channel;
 
 void   fr_channel_init(fr_channel *channel, int symbols, int groups, uint32_t seed);
 void   fr_channel_reseed(fr_channel *channel, uint32_t seed);
 int    fr_channel_key(fr_channel *channel, const char *name, int index, double value);
 int    fr_channel_array_key(const char *name);
+void   fr_channel_restart(fr_channel *channel);
 void   fr_channel_step(fr_channel *channel, int code);
 int    fr_channel_tx_level(const fr_channel *channel, int64_t symbol);
 double fr_channel_sigma(const fr_channel *channel);
@@ -156,18 +172,26 @@ void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix);
  * Receivers
  * ------------------------------------------------------------------------- */
 typedef struct {
-  int decision[FR_MAX_SYMBOLS];
-  int symbol_bits[FR_MAX_SYMBOLS];
-  int saturated;
+  int     decision[FR_MAX_SYMBOLS];
+  int     symbol_bits[FR_MAX_SYMBOLS];
+  int     z[FR_MAX_SYMBOLS];
+  int     error[FR_MAX_SYMBOLS];
+  int64_t symbol[FR_MAX_SYMBOLS];
+  int     saturated;
+  int     detector;
+  int     open;
 } fr_rx_out;
 
 typedef struct {
-  int symbols;
-  int groups;
-  int align;
-  int held[FR_MAX_SYMBOLS];
-  int history[FR_FFE_HISTORY];
-  int last_decision;
+  int     symbols;
+  int     groups;
+  int     fill;
+  int     held[FR_MAX_SYMBOLS];
+  int64_t held_symbol[FR_MAX_SYMBOLS];
+  int     history[FR_FFE_HISTORY];
+  int64_t history_symbol[FR_FFE_HISTORY];
+  int     last_decision;
+  int     last_z;
 } fr_fix_rx;
 
 typedef struct {
@@ -181,6 +205,8 @@ typedef struct {
 
 void fr_fix_rx_start(fr_fix_rx *rx, int symbols, int groups, int align);
 void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_out *out);
+int  fr_fix_rx_slip_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, const int64_t *adc_symbol,
+                         int slip, fr_rx_out *out);
 void fr_dbl_rx_start(fr_dbl_rx *rx, int symbols, int groups, int align);
 void fr_dbl_rx_word(fr_dbl_rx *rx, const fr_dbl_set *set, const double *adc, fr_rx_out *out);
 int  fr_decode(int decision, int previous, int nrz, int gray, int precode);
@@ -212,7 +238,10 @@ void fr_prbs_word(fr_prbs *prbs, const uint32_t *data, int symbols, int nrz, int
 
 typedef struct {
   int64_t  edge;
+  int      valid;
+  int      slip;
   uint32_t data[FR_WORD_CHUNKS];
+  int64_t  symbol[FR_MAX_SYMBOLS];
   int      nrz;
   int      saturated;
 } fr_out_word;
@@ -224,6 +253,9 @@ typedef struct {
   uint64_t prbs_err;
   uint64_t prbs_bits;
   uint64_t prbs_reseed;
+  uint64_t slip_forward;
+  uint64_t slip_backward;
+  uint64_t dropped;
   int      locked;
 } fr_count_entry;
 
@@ -233,7 +265,40 @@ typedef struct {
   uint64_t prbs_err;
   uint64_t prbs_bits;
   uint64_t prbs_reseed;
+  uint64_t slip_forward;
+  uint64_t slip_backward;
+  uint64_t dropped;
 } fr_counters;
+
+/* detector output of one accepted ADC word on its way to the loop */
+typedef struct {
+  int64_t edge;
+  int     valid;
+  int     detector;
+  int     open;
+} fr_loop_entry;
+
+/* registers that act when written, as the datapath sees them */
+typedef struct {
+  uint32_t manual;
+  uint32_t ctrl;
+  uint32_t fd;
+  uint32_t lock;
+  uint32_t acq;
+  uint32_t afe_latency;
+} fr_cdr_regs;
+
+typedef struct {
+  uint32_t phase;
+  int32_t  freq;
+  int      inside;
+  int      entry_neg;
+  int      exit_neg;
+  int      open_run;
+  int      closed_run;
+  int      gear;
+  int      locked;
+} fr_loop_state;
 
 typedef struct {
   int symbols;
@@ -243,12 +308,13 @@ typedef struct {
   int sync_edges;
 
   /* register file */
-  int        dp_reset;
-  fr_dp_regs shadow;
-  fr_dp_regs active;
-  uint32_t   align;
-  uint32_t   manual_code;
-  uint32_t   prbs_ctrl;
+  int         dp_reset;
+  fr_dp_regs  shadow;
+  fr_dp_regs  active;
+  uint32_t    align;
+  uint32_t    prbs_ctrl;
+  fr_cdr_regs cdr;
+  fr_cdr_regs cdr_before;
 
   /* commands of the current edge */
   int reseed;
@@ -260,10 +326,18 @@ typedef struct {
   int64_t    edge;
   int64_t    clear_edge;
   int        in_reset;
-  uint32_t   manual_before;
   fr_dp_regs active_history[FR_APPLY_LATENCY + 1];
   fr_fix_rx  rx;
   fr_prbs    prbs;
+
+  /* clock recovery */
+  fr_loop_state loop;
+  uint32_t      acq_prior;
+  int           unwrapped;
+  int           last_code;
+  int           first_word;
+  int64_t       slip_edge[FR_QUEUE];
+  int           slip_kind[FR_QUEUE];
 
   /* words in flight and counts not yet landed */
   fr_out_word    out_queue[FR_QUEUE];
@@ -272,6 +346,9 @@ typedef struct {
   fr_count_entry count_queue[FR_QUEUE];
   int            count_head;
   int            count_count;
+  fr_loop_entry  loop_queue[FR_QUEUE];
+  int            loop_head;
+  int            loop_count;
 
   /* counters and status */
   fr_counters live;
@@ -281,6 +358,7 @@ typedef struct {
   /* outputs after the edge */
   int      rx_valid;
   uint32_t rx_data[FR_WORD_CHUNKS];
+  int64_t  rx_symbol[FR_MAX_SYMBOLS];
   int      pi_code;
 } fr_rx_model;
 
@@ -288,8 +366,23 @@ void fr_rxm_init(fr_rx_model *rxm, int symbols, int groups);
 void fr_rxm_reset(fr_rx_model *rxm);
 int  fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint32_t strb,
                 uint32_t *rdata);
-void fr_rxm_edge(fr_rx_model *rxm, const int *adc);
+void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol);
 int  fr_rxm_pready(const fr_rx_model *rxm);
+int  fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
+                  int close_words);
+void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_entry *word);
+
+/* ----------------------------------------------------------------------------
+ * True phase and the model instance
+ * ------------------------------------------------------------------------- */
+double fr_true_phase(const fr_channel *channel, const fr_dp_regs *active);
+
+typedef struct {
+  fr_channel  channel;
+  fr_rx_model rx;
+  double      true_phase;
+  int         true_phase_known;
+} fr_model;
 
 /* ----------------------------------------------------------------------------
  * Scenario files

@@ -3,16 +3,12 @@
  * DPI-C entry points of the reference model
  * ============================================================================
  */
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 
 #include "fr_core.h"
 #include "fr_model.h"
-
-typedef struct {
-  fr_channel  channel;
-  fr_rx_model rx;
-} fr_model;
 
 /* ----------------------------------------------------------------------------
  * Instance and scenario
@@ -56,14 +52,62 @@ int fr_afe_sample(void *m, int group, int index) {
   return channel->sample[group * per_group + index];
 }
 
+long long fr_afe_symbol(void *m, int slot) {
+  fr_channel *channel = &((fr_model *)m)->channel;
+
+  if (slot < 0 || slot >= channel->symbols) return -1;
+  return (long long)channel->slot_symbol[slot];
+}
+
+long long fr_afe_lost(void *m) {
+  return (long long)((fr_model *)m)->channel.backward_slips;
+}
+
+/* ----------------------------------------------------------------------------
+ * Sampling phase
+ * ------------------------------------------------------------------------- */
+static double wrap(double phase) {
+  return phase - floor(phase + 0.5);
+}
+
+double fr_model_true_phase(void *m) {
+  fr_model *model = (fr_model *)m;
+
+  model->true_phase = fr_true_phase(&model->channel, &model->rx.active);
+  model->true_phase_known = 1;
+  return model->true_phase;
+}
+
+static double true_phase(fr_model *model) {
+  if (!model->true_phase_known) fr_model_true_phase(model);
+  return model->true_phase;
+}
+
+double fr_afe_phase_error(void *m) {
+  fr_model *model = (fr_model *)m;
+  fr_channel *channel = &model->channel;
+  double sum = 0.0;
+
+  for (int slot = 0; slot < channel->symbols; slot++) sum += channel->slot_phase[slot];
+  return wrap(sum / channel->symbols - true_phase(model));
+}
+
+double fr_afe_slot_phase_error(void *m, int slot) {
+  fr_model *model = (fr_model *)m;
+
+  if (slot < 0 || slot >= model->channel.symbols) return NAN;
+  return wrap(model->channel.slot_phase[slot] - true_phase(model));
+}
+
 /* ----------------------------------------------------------------------------
  * Reference receiver
  * ------------------------------------------------------------------------- */
 void fr_rx_reset(void *m) {
-  fr_rx_model *rx = &((fr_model *)m)->rx;
+  fr_model *model = (fr_model *)m;
 
-  fr_rxm_reset(rx);
-  rx->edge++;
+  fr_rxm_reset(&model->rx);
+  fr_channel_restart(&model->channel);
+  model->rx.edge++;
 }
 
 int fr_rx_apb(void *m, int write, int addr, int wdata, int strb, int *rdata) {
@@ -77,7 +121,7 @@ int fr_rx_apb(void *m, int write, int addr, int wdata, int strb, int *rdata) {
 void fr_rx_edge(void *m) {
   fr_model *model = (fr_model *)m;
 
-  fr_rxm_edge(&model->rx, model->channel.sample);
+  fr_rxm_edge(&model->rx, model->channel.sample, model->channel.sample_symbol);
 }
 
 int fr_rx_valid(void *m) {
@@ -89,6 +133,13 @@ int fr_rx_data(void *m, int chunk) {
 
   if (chunk < 0 || chunk >= 2 * rx->symbols / 32 + (2 * rx->symbols % 32 != 0)) return 0;
   return (int)rx->rx_data[chunk];
+}
+
+long long fr_rx_symbol(void *m, int slot) {
+  fr_rx_model *rx = &((fr_model *)m)->rx;
+
+  if (slot < 0 || slot >= rx->symbols || !rx->rx_valid) return -1;
+  return (long long)rx->rx_symbol[slot];
 }
 
 int fr_rx_code(void *m) {

@@ -83,40 +83,36 @@ int fr_decode(int decision, int previous, int nrz, int gray, int precode) {
 /* ----------------------------------------------------------------------------
  * Fixed-point receiver
  * ------------------------------------------------------------------------- */
+#define OPEN_LIMIT 12
+
 void fr_fix_rx_start(fr_fix_rx *rx, int symbols, int groups, int align) {
   memset(rx, 0, sizeof *rx);
   rx->symbols = symbols;
   rx->groups = groups;
-  rx->align = align;
+  rx->fill = align;
+  for (int i = 0; i < FR_MAX_SYMBOLS; i++) rx->held_symbol[i] = -1;
+  for (int i = 0; i < FR_FFE_HISTORY; i++) rx->history_symbol[i] = -1;
 }
 
-void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_out *out) {
+static int mm_weight(int decision) {
+  return 2 * decision - 3;
+}
+
+static void equalize(fr_fix_rx *rx, const fr_fix_set *set, const int *word, const int64_t *word_symbol,
+                     fr_rx_out *out) {
   int symbols = rx->symbols;
-  int per_group = symbols / rx->groups;
-  int ordered[FR_MAX_SYMBOLS];
-  int combined[2 * FR_MAX_SYMBOLS];
   int extended[FR_FFE_HISTORY + FR_MAX_SYMBOLS];
+  int64_t extended_symbol[FR_FFE_HISTORY + FR_MAX_SYMBOLS];
   int y[FR_MAX_SYMBOLS];
   int compensation[4];
   int previous;
-
-  /* trim and order */
-  for (int g = 0; g < rx->groups; g++) {
-    int64_t gain = (int64_t)set->trim_gain[g] * set->agc;
-    for (int j = 0; j < per_group; j++) {
-      int64_t product = (int64_t)(4 * adc[g * per_group + j] - set->trim_offset[g]) * gain;
-      ordered[rx->groups * j + set->order[g]] = fr_sat8(fr_round(product, 14), NULL);
-    }
-  }
-
-  /* alignment */
-  memcpy(combined, rx->held, sizeof(int) * rx->align);
-  memcpy(combined + rx->align, ordered, sizeof(int) * symbols);
-  memcpy(rx->held, combined + symbols, sizeof(int) * rx->align);
+  int previous_z;
 
   /* FFE */
   memcpy(extended, rx->history, sizeof rx->history);
-  memcpy(extended + FR_FFE_HISTORY, combined, sizeof(int) * symbols);
+  memcpy(extended + FR_FFE_HISTORY, word, sizeof(int) * symbols);
+  memcpy(extended_symbol, rx->history_symbol, sizeof rx->history_symbol);
+  memcpy(extended_symbol + FR_FFE_HISTORY, word_symbol, sizeof(int64_t) * symbols);
   out->saturated = 0;
   for (int i = 0; i < symbols; i++) {
     int64_t acc = 0;
@@ -124,8 +120,10 @@ void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_
     for (int k = 0; k < FR_FFE_TAPS; k++) acc += (int64_t)set->tap[k] * extended[7 + i + set->cursor - k];
     y[i] = fr_sat8(fr_round(acc, set->shift), &saturated);
     out->saturated += saturated;
+    out->symbol[i] = extended_symbol[7 + i];
   }
   memcpy(rx->history, extended + symbols, sizeof rx->history);
+  memcpy(rx->history_symbol, extended_symbol + symbols, sizeof rx->history_symbol);
 
   /* DFE */
   for (int s = 0; s < 4; s++) compensation[s] = (int)fr_round((int64_t)set->h1 * fr_level(s), 7);
@@ -138,10 +136,73 @@ void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_
     else
       d = (y[i] >= set->thresh[0] + c) + (y[i] >= set->thresh[1] + c) + (y[i] >= set->thresh[2] + c);
     out->decision[i] = d;
+    out->z[i] = y[i] - c;
+    out->error[i] = out->z[i] - fr_level(d);
     out->symbol_bits[i] = fr_decode(d, previous, set->nrz, set->gray, set->precode);
     previous = d;
   }
+
+  /* Mueller-Muller detector */
+  previous = rx->last_decision;
+  previous_z = rx->last_z;
+  out->detector = 0;
+  out->open = 0;
+  for (int i = 0; i < symbols; i++) {
+    out->detector += out->z[i] * mm_weight(previous) - previous_z * mm_weight(out->decision[i]);
+    out->open += out->error[i] > -OPEN_LIMIT && out->error[i] < OPEN_LIMIT;
+    previous = out->decision[i];
+    previous_z = out->z[i];
+  }
   rx->last_decision = previous;
+  rx->last_z = previous_z;
+}
+
+/* Returns 1 when an aligned word leaves. A forward slip drops slot 0 of the
+ * ordered word, which repeats the last slot of the previous ADC word. */
+int fr_fix_rx_slip_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, const int64_t *adc_symbol,
+                        int slip, fr_rx_out *out) {
+  int symbols = rx->symbols;
+  int per_group = symbols / rx->groups;
+  int first = (slip == FR_SLIP_FORWARD) ? 1 : 0;
+  int ordered[FR_MAX_SYMBOLS];
+  int64_t ordered_symbol[FR_MAX_SYMBOLS];
+  int combined[2 * FR_MAX_SYMBOLS];
+  int64_t combined_symbol[2 * FR_MAX_SYMBOLS];
+  int total;
+
+  /* trim and order */
+  for (int g = 0; g < rx->groups; g++) {
+    int64_t gain = (int64_t)set->trim_gain[g] * set->agc;
+    for (int j = 0; j < per_group; j++) {
+      int64_t product = (int64_t)(4 * adc[g * per_group + j] - set->trim_offset[g]) * gain;
+      int slot = rx->groups * j + set->order[g];
+      ordered[slot] = fr_sat8(fr_round(product, 14), NULL);
+      ordered_symbol[slot] = adc_symbol ? adc_symbol[g * per_group + j] : -1;
+    }
+  }
+
+  /* slip stage and alignment */
+  total = rx->fill + symbols - first;
+  memcpy(combined, rx->held, sizeof(int) * rx->fill);
+  memcpy(combined + rx->fill, ordered + first, sizeof(int) * (symbols - first));
+  memcpy(combined_symbol, rx->held_symbol, sizeof(int64_t) * rx->fill);
+  memcpy(combined_symbol + rx->fill, ordered_symbol + first, sizeof(int64_t) * (symbols - first));
+  if (total < symbols) {
+    memcpy(rx->held, combined, sizeof(int) * total);
+    memcpy(rx->held_symbol, combined_symbol, sizeof(int64_t) * total);
+    rx->fill = total;
+    return 0;
+  }
+  rx->fill = total - symbols;
+  memcpy(rx->held, combined + symbols, sizeof(int) * rx->fill);
+  memcpy(rx->held_symbol, combined_symbol + symbols, sizeof(int64_t) * rx->fill);
+
+  equalize(rx, set, combined, combined_symbol, out);
+  return 1;
+}
+
+void fr_fix_rx_word(fr_fix_rx *rx, const fr_fix_set *set, const int *adc, fr_rx_out *out) {
+  fr_fix_rx_slip_word(rx, set, adc, NULL, FR_SLIP_NONE, out);
 }
 
 /* ----------------------------------------------------------------------------

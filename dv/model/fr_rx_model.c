@@ -20,6 +20,24 @@
 #define FFE_CTRL_BITS   0x0000070Fu
 #define THRESH_BITS     0x00FFFFFFu
 #define PRBS_CTRL_BITS  0x00FF01FFu
+#define CDR_CTRL_BITS   (FR_CDR_CTRL_LOOP |                                         \
+                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KP_SHIFT |            \
+                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KI_SHIFT |            \
+                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KP_ACQ_SHIFT |        \
+                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KI_ACQ_SHIFT)
+#define CDR_FD_BITS     (FR_CDR_FD_FD_STEP_MASK << FR_CDR_FD_FD_STEP_SHIFT |        \
+                         FR_CDR_FD_OPEN_MIN_MASK << FR_CDR_FD_OPEN_MIN_SHIFT |      \
+                         FR_CDR_FD_CLOSE_WORDS_MASK << FR_CDR_FD_CLOSE_WORDS_SHIFT)
+
+/* ----------------------------------------------------------------------------
+ * Loop number formats
+ * ------------------------------------------------------------------------- */
+#define PHASE_MASK   0xFFFFu
+#define FREQ_MAX     ((1 << 19) - 1)
+#define FREQ_MIN     (-(1 << 19))
+#define GEAR_MAX     0xFFFF
+#define CODE_SHIFT   FR_CDR_PHASE_FRAC_BITS
+#define FREQ_TO_PHASE 7
 
 static uint32_t order_bits(int groups) {
   uint32_t bits = 0;
@@ -48,11 +66,21 @@ void fr_rxm_reset(fr_rx_model *rxm) {
   rxm->active = rxm->shadow;
   for (int i = 0; i <= FR_APPLY_LATENCY; i++) rxm->active_history[i] = rxm->active;
   rxm->align = FR_ALIGN_RESET;
-  rxm->manual_code = FR_CDR_MANUAL_RESET;
   rxm->prbs_ctrl = FR_PRBS_CTRL_RESET(rxm->symbols);
+
+  rxm->cdr.manual = FR_CDR_MANUAL_RESET;
+  rxm->cdr.ctrl = FR_CDR_CTRL_RESET(rxm->symbols);
+  rxm->cdr.fd = FR_CDR_FD_RESET(rxm->symbols);
+  rxm->cdr.lock = FR_CDR_LOCK_RESET(rxm->symbols);
+  rxm->cdr.acq = FR_CDR_ACQ_RESET;
+  rxm->cdr.afe_latency = FR_AFE_LATENCY_RESET;
+  rxm->cdr_before = rxm->cdr;
+  rxm->acq_prior = rxm->cdr.acq;
+  for (int i = 0; i < FR_QUEUE; i++) rxm->slip_edge[i] = -1;
 
   fr_fix_rx_start(&rxm->rx, symbols, groups, 0);
   fr_prbs_seed(&rxm->prbs);
+  for (int i = 0; i < FR_MAX_SYMBOLS; i++) rxm->rx_symbol[i] = -1;
 }
 
 void fr_rxm_init(fr_rx_model *rxm, int symbols, int groups) {
@@ -86,22 +114,39 @@ static uint32_t *shadow_field(fr_rx_model *rxm, uint32_t offset) {
   }
 }
 
+static uint32_t *cdr_field(fr_rx_model *rxm, uint32_t offset) {
+  switch (offset) {
+    case FR_CDR_MANUAL:  return &rxm->cdr.manual;
+    case FR_CDR_CTRL:    return &rxm->cdr.ctrl;
+    case FR_CDR_FD:      return &rxm->cdr.fd;
+    case FR_CDR_LOCK:    return &rxm->cdr.lock;
+    case FR_CDR_ACQ:     return &rxm->cdr.acq;
+    case FR_AFE_LATENCY: return &rxm->cdr.afe_latency;
+    default:             return NULL;
+  }
+}
+
 static uint32_t stored_bits(const fr_rx_model *rxm, uint32_t offset) {
   if (offset >= FR_TRIM(0) && offset < FR_TRIM(rxm->groups)) return TRIM_BITS;
   switch (offset) {
-    case FR_CTRL:       return CTRL_BITS;
-    case FR_MODE:       return MODE_BITS;
-    case FR_ALIGN:      return FR_ALIGN_MASK;
-    case FR_ORDER:      return order_bits(rxm->groups);
-    case FR_AGC:        return FR_AGC_MASK;
-    case FR_FFE_TAP_LO: return 0xFFFFFFFFu;
-    case FR_FFE_TAP_HI: return 0xFFFFFFFFu;
-    case FR_FFE_CTRL:   return FFE_CTRL_BITS;
-    case FR_DFE:        return FR_DFE_H1_MASK;
-    case FR_THRESH:     return THRESH_BITS;
-    case FR_CDR_MANUAL: return FR_CDR_MANUAL_CODE_MASK;
-    case FR_PRBS_CTRL:  return PRBS_CTRL_BITS;
-    default:            return 0;
+    case FR_CTRL:        return CTRL_BITS;
+    case FR_MODE:        return MODE_BITS;
+    case FR_ALIGN:       return FR_ALIGN_MASK;
+    case FR_ORDER:       return order_bits(rxm->groups);
+    case FR_AGC:         return FR_AGC_MASK;
+    case FR_FFE_TAP_LO:  return 0xFFFFFFFFu;
+    case FR_FFE_TAP_HI:  return 0xFFFFFFFFu;
+    case FR_FFE_CTRL:    return FFE_CTRL_BITS;
+    case FR_DFE:         return FR_DFE_H1_MASK;
+    case FR_THRESH:      return THRESH_BITS;
+    case FR_CDR_MANUAL:  return FR_CDR_MANUAL_CODE_MASK;
+    case FR_CDR_CTRL:    return CDR_CTRL_BITS;
+    case FR_CDR_FD:      return CDR_FD_BITS;
+    case FR_CDR_LOCK:    return FR_CDR_LOCK_LOCK_WORDS_MASK;
+    case FR_CDR_ACQ:     return FR_CDR_ACQ_CLOCKS_MASK;
+    case FR_AFE_LATENCY: return FR_AFE_LATENCY_MASK;
+    case FR_PRBS_CTRL:   return PRBS_CTRL_BITS;
+    default:             return 0;
   }
 }
 
@@ -117,6 +162,11 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_CNT_PRBS_BITS_LO:
     case FR_CNT_PRBS_BITS_HI:
     case FR_CNT_PRBS_RESEED:
+    case FR_CNT_SLIP_FWD:
+    case FR_CNT_SLIP_BWD:
+    case FR_CNT_DROPPED:
+    case FR_CDR_PHASE:
+    case FR_CDR_FREQ:
       return ACCESS_RO;
     case FR_CTRL:
     case FR_MODE:
@@ -129,6 +179,11 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_DFE:
     case FR_THRESH:
     case FR_CDR_MANUAL:
+    case FR_CDR_CTRL:
+    case FR_CDR_FD:
+    case FR_CDR_LOCK:
+    case FR_CDR_ACQ:
+    case FR_AFE_LATENCY:
     case FR_PRBS_CTRL:
     case FR_CNT_CTRL:
       return ACCESS_RW;
@@ -137,11 +192,20 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
   }
 }
 
+/* CDR_LOCKED compares with LOCK_WORDS as it stands now */
+static int cdr_locked(const fr_rx_model *rxm) {
+  uint32_t lock_words = rxm->cdr.lock & FR_CDR_LOCK_LOCK_WORDS_MASK;
+
+  return rxm->loop.inside && (uint32_t)rxm->loop.open_run >= lock_words;
+}
+
 static uint32_t read_register(fr_rx_model *rxm, uint32_t offset) {
   uint32_t *shadow = shadow_field(rxm, offset);
+  uint32_t *cdr = cdr_field(rxm, offset);
   uint32_t blocks = (rxm->symbols >= 16) ? (uint32_t)rxm->symbols / 16 : 1;
 
   if (shadow) return *shadow & stored_bits(rxm, offset);
+  if (cdr) return *cdr;
   switch (offset) {
     case FR_ID:               return FR_ID_VALUE;
     case FR_PARAM:            return (uint32_t)rxm->symbols << FR_PARAM_SYMBOLS_SHIFT |
@@ -150,16 +214,21 @@ static uint32_t read_register(fr_rx_model *rxm, uint32_t offset) {
                                      (uint32_t)FR_RX_LATENCY << FR_PARAM_RX_LATENCY_SHIFT;
     case FR_CTRL:             return rxm->dp_reset ? FR_CTRL_DP_RESET : 0;
     case FR_STATUS:           return (rxm->in_reset ? FR_STATUS_DP_IN_RESET : 0) |
-                                     (rxm->status_locked ? FR_STATUS_PRBS_LOCKED : 0);
+                                     (rxm->status_locked ? FR_STATUS_PRBS_LOCKED : 0) |
+                                     (cdr_locked(rxm) ? FR_STATUS_CDR_LOCKED : 0);
     case FR_ALIGN:            return rxm->align;
-    case FR_CDR_MANUAL:       return rxm->manual_code;
     case FR_PRBS_CTRL:        return rxm->prbs_ctrl;
+    case FR_CDR_PHASE:        return rxm->loop.phase;
+    case FR_CDR_FREQ:         return (uint32_t)rxm->loop.freq;
     case FR_CNT_WORDS:        return (uint32_t)rxm->snapshot.words;
     case FR_CNT_FFE_SAT:      return (uint32_t)rxm->snapshot.ffe_sat;
     case FR_CNT_PRBS_ERR:     return (uint32_t)rxm->snapshot.prbs_err;
     case FR_CNT_PRBS_BITS_LO: return (uint32_t)rxm->snapshot.prbs_bits;
     case FR_CNT_PRBS_BITS_HI: return (uint32_t)(rxm->snapshot.prbs_bits >> 32) & FR_CNT_PRBS_BITS_HI_MASK;
     case FR_CNT_PRBS_RESEED:  return (uint32_t)rxm->snapshot.prbs_reseed;
+    case FR_CNT_SLIP_FWD:     return (uint32_t)rxm->snapshot.slip_forward;
+    case FR_CNT_SLIP_BWD:     return (uint32_t)rxm->snapshot.slip_backward;
+    case FR_CNT_DROPPED:      return (uint32_t)rxm->snapshot.dropped;
     default:                  return 0;
   }
 }
@@ -183,7 +252,7 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
   uint32_t bytes = 0;
   uint32_t written;
   uint32_t merged;
-  uint32_t *shadow;
+  uint32_t *field;
   int access = access_of(rxm, offset);
 
   *rdata = 0;
@@ -205,11 +274,13 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
   /* rejected values */
   if (offset == FR_ORDER && !is_permutation(merged, rxm->groups)) return 1;
   if (offset == FR_ALIGN && merged >= (uint32_t)rxm->symbols) return 1;
+  if (offset == FR_AFE_LATENCY && (merged < FR_AFE_LATENCY_MIN || merged > FR_AFE_LATENCY_MAX)) return 1;
 
-  /* shadow */
-  shadow = shadow_field(rxm, offset);
-  if (shadow) {
-    *shadow = merged;
+  /* shadow and clock recovery */
+  field = shadow_field(rxm, offset);
+  if (!field) field = cdr_field(rxm, offset);
+  if (field) {
+    *field = merged;
     return 0;
   }
 
@@ -222,9 +293,6 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
       break;
     case FR_ALIGN:
       rxm->align = merged;
-      break;
-    case FR_CDR_MANUAL:
-      rxm->manual_code = merged;
       break;
     case FR_PRBS_CTRL:
       rxm->prbs_ctrl = merged;
@@ -260,6 +328,9 @@ static void land_counts(fr_rx_model *rxm) {
   live->prbs_err = add_saturated(live->prbs_err, entry->prbs_err, MAX_32);
   live->prbs_bits = add_saturated(live->prbs_bits, entry->prbs_bits, MAX_48);
   live->prbs_reseed = add_saturated(live->prbs_reseed, entry->prbs_reseed, MAX_32);
+  live->slip_forward = add_saturated(live->slip_forward, entry->slip_forward, MAX_32);
+  live->slip_backward = add_saturated(live->slip_backward, entry->slip_backward, MAX_32);
+  live->dropped = add_saturated(live->dropped, entry->dropped, MAX_32);
   rxm->status_locked = entry->locked;
 
   rxm->count_head = (rxm->count_head + 1) % FR_QUEUE;
@@ -278,19 +349,29 @@ static void deliver(fr_rx_model *rxm) {
 
   if (rxm->reseed) fr_prbs_seed(&rxm->prbs);
 
-  rxm->rx_valid = rxm->out_count > 0 && word->edge == rxm->edge;
-  if (!rxm->rx_valid) return;
+  rxm->rx_valid = 0;
+  for (int i = 0; i < rxm->symbols; i++) rxm->rx_symbol[i] = -1;
+  if (rxm->out_count == 0 || word->edge != rxm->edge) return;
 
-  memcpy(rxm->rx_data, word->data, sizeof rxm->rx_data);
-  fr_prbs_word(&rxm->prbs, word->data, rxm->symbols, word->nrz, word_errors, bad_words, &result);
+  memset(&result, 0, sizeof result);
+  if (word->valid) {
+    rxm->rx_valid = 1;
+    memcpy(rxm->rx_data, word->data, sizeof rxm->rx_data);
+    memcpy(rxm->rx_symbol, word->symbol, sizeof rxm->rx_symbol);
+    fr_prbs_word(&rxm->prbs, word->data, rxm->symbols, word->nrz, word_errors, bad_words, &result);
+  }
 
+  /* a dropped word still lands its slip counts, and the checker state with them */
   entry = &rxm->count_queue[(rxm->count_head + rxm->count_count) % FR_QUEUE];
   entry->edge = rxm->edge + FR_COUNT_LATENCY;
-  entry->words = 1;
-  entry->ffe_sat = (uint64_t)word->saturated;
+  entry->words = (uint64_t)word->valid;
+  entry->ffe_sat = word->valid ? (uint64_t)word->saturated : 0;
   entry->prbs_err = (uint64_t)result.errors;
   entry->prbs_bits = (uint64_t)result.bits;
   entry->prbs_reseed = (uint64_t)result.reseed;
+  entry->slip_forward = word->slip == FR_SLIP_FORWARD;
+  entry->slip_backward = word->slip == FR_SLIP_BACKWARD;
+  entry->dropped = !word->valid;
   entry->locked = rxm->prbs.locked;
   rxm->count_count++;
 
@@ -301,30 +382,185 @@ static void deliver(fr_rx_model *rxm) {
 /* ----------------------------------------------------------------------------
  * Accepted ADC word
  * ------------------------------------------------------------------------- */
-static void accept(fr_rx_model *rxm, const int *adc) {
+static int take_slip(fr_rx_model *rxm) {
+  int index = (int)(rxm->edge % FR_QUEUE);
+  int kind = FR_SLIP_NONE;
+
+  if (rxm->slip_edge[index] == rxm->edge) kind = rxm->slip_kind[index];
+  rxm->slip_edge[index] = -1;
+  return kind;
+}
+
+static void accept(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   /* edge + 1 and edge - 3 name the same one of the four history slots */
   const fr_dp_regs *regs = &rxm->active_history[(rxm->edge + 1) % (FR_APPLY_LATENCY + 1)];
   fr_out_word *word = &rxm->out_queue[(rxm->out_head + rxm->out_count) % FR_QUEUE];
+  fr_loop_entry *loop = &rxm->loop_queue[(rxm->loop_head + rxm->loop_count) % FR_QUEUE];
+  int slip = take_slip(rxm);
   fr_fix_set set;
+
+  /* The first word after a release has no accepted word before it */
+  if (rxm->first_word) slip = FR_SLIP_NONE;
+  rxm->first_word = 0;
   fr_rx_out out;
 
   fr_fix_set_decode(&set, regs, rxm->groups);
-  fr_fix_rx_word(&rxm->rx, &set, adc, &out);
+  word->valid = fr_fix_rx_slip_word(&rxm->rx, &set, adc, adc_symbol, slip, &out);
+  word->slip = slip;
+  word->edge = rxm->edge + FR_RX_LATENCY;
+  rxm->out_count++;
+
+  loop->edge = rxm->edge + FR_LOOP_LATENCY;
+  loop->valid = word->valid;
+  loop->detector = word->valid ? out.detector : 0;
+  loop->open = word->valid ? out.open : 0;
+  rxm->loop_count++;
+  if (!word->valid) return;
 
   memset(word->data, 0, sizeof word->data);
   for (int i = 0; i < rxm->symbols; i++) word->data[i >> 4] |= (uint32_t)out.symbol_bits[i] << (2 * (i & 15));
-  word->edge = rxm->edge + FR_RX_LATENCY;
+  memcpy(word->symbol, out.symbol, sizeof word->symbol);
   word->nrz = set.nrz;
   word->saturated = out.saturated;
-  rxm->out_count++;
+}
+
+/* ----------------------------------------------------------------------------
+ * Clock recovery
+ * ------------------------------------------------------------------------- */
+static void clear_tracking(fr_loop_state *loop) {
+  loop->inside = 0;
+  loop->entry_neg = 0;
+  loop->exit_neg = 0;
+  loop->open_run = 0;
+  loop->closed_run = 0;
+  loop->gear = 0;
+  loop->locked = 0;
+}
+
+static int field_of(uint32_t value, int shift, uint32_t mask) {
+  return (int)((value >> shift) & mask);
+}
+
+/* Returns the vote of one valid word reaching the loop */
+int fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
+                 int close_words) {
+  int open = open_count >= open_min;
+  int neg = detector < 0;
+  int fired;
+
+  if (!loop->inside) {
+    if (open) {
+      loop->inside = 1;
+      loop->entry_neg = neg;
+      loop->open_run = 1;
+      loop->closed_run = 0;
+    }
+    return 0;
+  }
+
+  if (open) {
+    loop->closed_run = 0;
+    loop->open_run = (loop->open_run + 1 < lock_words) ? loop->open_run + 1 : lock_words;
+    return 0;
+  }
+
+  if (loop->closed_run == 0) loop->exit_neg = neg;
+  loop->closed_run++;
+  if (loop->closed_run < (close_words > 0 ? close_words : 1)) return 0;
+
+  fired = 0;
+  if (loop->open_run < lock_words && loop->entry_neg && !loop->exit_neg) fired = 1;
+  if (loop->open_run < lock_words && !loop->entry_neg && loop->exit_neg) fired = -1;
+  loop->inside = 0;
+  loop->open_run = 0;
+  loop->closed_run = 0;
+  return fired;
+}
+
+/* One update at an edge with the datapath out of reset */
+void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_entry *word) {
+  int lock_words = field_of(regs->lock, 0, FR_CDR_LOCK_LOCK_WORDS_MASK);
+  int open_min = field_of(regs->fd, FR_CDR_FD_OPEN_MIN_SHIFT, FR_CDR_FD_OPEN_MIN_MASK);
+  int close_words = field_of(regs->fd, FR_CDR_FD_CLOSE_WORDS_SHIFT, FR_CDR_FD_CLOSE_WORDS_MASK);
+  int fd_step = field_of(regs->fd, FR_CDR_FD_FD_STEP_SHIFT, FR_CDR_FD_FD_STEP_MASK);
+  int detector = word->valid ? word->detector : 0;
+  int64_t freq_sum;
+  int64_t phase_sum;
+  int acquiring;
+  int kp;
+  int ki;
+  int fired = 0;
+
+  if (!(regs->ctrl & FR_CDR_CTRL_LOOP)) {
+    loop->phase = (uint32_t)field_of(regs->manual, 0, FR_CDR_MANUAL_CODE_MASK) << CODE_SHIFT;
+    loop->freq = 0;
+    clear_tracking(loop);
+    return;
+  }
+
+  acquiring = loop->gear < field_of(regs->acq, 0, FR_CDR_ACQ_CLOCKS_MASK);
+  kp = field_of(regs->ctrl, acquiring ? FR_CDR_CTRL_KP_ACQ_SHIFT : FR_CDR_CTRL_KP_SHIFT, FR_CDR_CTRL_GAIN_MASK);
+  ki = field_of(regs->ctrl, acquiring ? FR_CDR_CTRL_KI_ACQ_SHIFT : FR_CDR_CTRL_KI_SHIFT, FR_CDR_CTRL_GAIN_MASK);
+  if (word->valid) fired = fr_loop_vote(loop, word->detector, word->open, open_min, lock_words, close_words);
+
+  /* both updates use FREQ from before the edge */
+  phase_sum = (int64_t)loop->phase + (word->valid ? (detector >> kp) : 0) + (loop->freq >> FREQ_TO_PHASE);
+  freq_sum = (int64_t)loop->freq + (word->valid ? (detector >> ki) : 0) + (int64_t)fired * fd_step;
+  loop->phase = (uint32_t)(phase_sum & PHASE_MASK);
+  loop->freq = (int32_t)(freq_sum > FREQ_MAX ? FREQ_MAX : freq_sum < FREQ_MIN ? FREQ_MIN : freq_sum);
+  if (loop->gear < GEAR_MAX) loop->gear++;
+  loop->locked = loop->inside && loop->open_run >= lock_words;
+}
+
+/* The detector output of the word captured nine edges ago reaches the loop */
+static void update_loop(fr_rx_model *rxm) {
+  fr_loop_entry *head = &rxm->loop_queue[rxm->loop_head];
+  fr_loop_entry word = {0, 0, 0, 0};
+  fr_cdr_regs regs;
+
+  if (rxm->loop_count > 0 && head->edge == rxm->edge) {
+    word = *head;
+    rxm->loop_head = (rxm->loop_head + 1) % FR_QUEUE;
+    rxm->loop_count--;
+  }
+  /* The gear of an update is decided one edge ahead */
+  regs = rxm->cdr_before;
+  regs.acq = rxm->acq_prior;
+  fr_loop_step(&rxm->loop, &regs, &word);
+}
+
+/* A slip raised at this edge applies to the ADC word captured AFE_LATENCY
+ * edges later, the first one sampled with the new code. */
+static void track_slip(fr_rx_model *rxm) {
+  int step = (rxm->pi_code - rxm->last_code) & 127;
+  int kind = FR_SLIP_NONE;
+  int64_t target;
+
+  if (step >= 64) step -= 128;
+  rxm->unwrapped += step;
+  rxm->last_code = rxm->pi_code;
+  if (rxm->unwrapped >= 192) {
+    rxm->unwrapped -= 128;
+    kind = FR_SLIP_FORWARD;
+  }
+  if (rxm->unwrapped < -64) {
+    rxm->unwrapped += 128;
+    kind = FR_SLIP_BACKWARD;
+  }
+  if (kind == FR_SLIP_NONE) return;
+
+  target = rxm->edge + (int64_t)rxm->cdr_before.afe_latency;
+  rxm->slip_edge[target % FR_QUEUE] = target;
+  rxm->slip_kind[target % FR_QUEUE] = kind;
 }
 
 /* ----------------------------------------------------------------------------
  * Rising edge
  * ------------------------------------------------------------------------- */
 static void end_edge(fr_rx_model *rxm) {
+  rxm->acq_prior = rxm->cdr_before.acq;
   rxm->active_history[rxm->edge % (FR_APPLY_LATENCY + 1)] = rxm->active;
-  rxm->manual_before = rxm->manual_code;
+  rxm->cdr_before = rxm->cdr;
   rxm->reseed = 0;
   rxm->clear = 0;
   rxm->dp_set = 0;
@@ -332,7 +568,7 @@ static void end_edge(fr_rx_model *rxm) {
   rxm->edge++;
 }
 
-void fr_rxm_edge(fr_rx_model *rxm, const int *adc) {
+void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   int was_in_reset = rxm->in_reset;
 
   /* reset synchronizer */
@@ -344,26 +580,40 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc) {
 
   land_counts(rxm);
 
+  /* The loop still updates at the edge where a datapath reset lands, because
+   * the reset acts just after that edge. */
+  if (!was_in_reset && rxm->dp_set) {
+    update_loop(rxm);
+    rxm->pi_code = (int)(rxm->loop.phase >> CODE_SHIFT);
+  }
+
   /* datapath reset drops every word and count in flight */
   if (rxm->dp_set) {
     rxm->out_count = 0;
     rxm->count_count = 0;
+    rxm->loop_count = 0;
     rxm->rx_valid = 0;
+    for (int i = 0; i < rxm->symbols; i++) rxm->rx_symbol[i] = -1;
     rxm->status_locked = 0;
     fr_prbs_seed(&rxm->prbs);
+    rxm->loop.freq = 0;
+    clear_tracking(&rxm->loop);
   } else {
     deliver(rxm);
   }
 
   if (!was_in_reset && !rxm->dp_reset) {
-    rxm->pi_code = (int)rxm->manual_before;
-    accept(rxm, adc);
+    update_loop(rxm);
+    rxm->pi_code = (int)(rxm->loop.phase >> CODE_SHIFT);
+    accept(rxm, adc, adc_symbol);
   }
+  track_slip(rxm);
 
   /* release */
   if (rxm->dp_clear) rxm->clear_edge = rxm->edge;
   rxm->in_reset = rxm->dp_reset || (rxm->edge - rxm->clear_edge < FR_RELEASE_LATENCY - 1);
   if (was_in_reset && !rxm->in_reset) {
+    rxm->first_word = 1;
     fr_fix_rx_start(&rxm->rx, rxm->symbols, rxm->groups, (int)rxm->align);
     fr_prbs_seed(&rxm->prbs);
   }

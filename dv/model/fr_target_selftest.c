@@ -5,6 +5,7 @@
  */
 #include <math.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "fr_core.h"
@@ -118,9 +119,14 @@ static void test_registers(void) {
       {FR_TRIM(0), 0x8000}, {FR_TRIM(7), 0x8000},      {FR_FFE_TAP_LO, 0x40},  {FR_FFE_TAP_HI, 0x0},
       {FR_FFE_CTRL, 0x6},   {FR_DFE, 0x0},             {FR_THRESH, 0x3000D0},  {FR_CDR_MANUAL, 0x0},
       {FR_PRBS_CTRL, (int)FR_PRBS_CTRL_RESET(16)}, {FR_CNT_CTRL, 0x0}, {FR_CNT_WORDS, 0},      {FR_CNT_PRBS_BITS_HI, 0},
+      {FR_CDR_CTRL, 0x00010210}, {FR_CDR_FD, 0x0B0C8000},   {FR_CDR_LOCK, 0x100},   {FR_CDR_ACQ, 0x0},
+      {FR_AFE_LATENCY, 0x2},     {FR_CDR_PHASE, 0x0},       {FR_CDR_FREQ, 0x0},     {FR_CNT_SLIP_FWD, 0},
+      {FR_CNT_SLIP_BWD, 0},      {FR_CNT_DROPPED, 0},
   };
-  static const int unmapped[] = {0x058, 0x05C, 0x064, 0x074, 0x09C, 0x100, 0x1000, 0x1FFC};
-  static const int read_only[] = {FR_ID, FR_PARAM, FR_STATUS, FR_CNT_WORDS, FR_CNT_PRBS_BITS_HI};
+  static const int unmapped[] = {0x058, 0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0C8, 0x100, 0x1000, 0x1FFC};
+  static const int read_only[] = {FR_ID,           FR_PARAM,        FR_STATUS,      FR_CNT_WORDS, FR_CNT_PRBS_BITS_HI,
+                                  FR_CNT_SLIP_FWD, FR_CNT_SLIP_BWD, FR_CNT_DROPPED, FR_CDR_PHASE, FR_CDR_FREQ};
+  static const int latency_refused[] = {0, 9, 15, 0x10};
   bench b;
   int data;
 
@@ -162,6 +168,26 @@ static void test_registers(void) {
   CHECK(reg_write(&b, FR_PRBS_CTRL, -1) == 0 && reg_read(&b, FR_PRBS_CTRL) == 0xFF01FF, "PRBS_CTRL command reads 0");
   CHECK(reg_write(&b, FR_CTRL, 3) == 0 && reg_read(&b, FR_CTRL) == 1, "APPLY reads 0");
   CHECK(transfer(&b, 1, FR_CTRL, 0, 0x0, &data) == 0 && reg_read(&b, FR_CTRL) == 1, "CTRL without strobe");
+
+  /* clock recovery fields */
+  CHECK(reg_write(&b, FR_CDR_CTRL, -1) == 0 && reg_read(&b, FR_CDR_CTRL) == 0x000FFFF1, "CDR_CTRL fields");
+  CHECK(reg_write(&b, FR_CDR_FD, -1) == 0 && reg_read(&b, FR_CDR_FD) == 0x0FFFFFFF, "CDR_FD fields");
+  CHECK(reg_write(&b, FR_CDR_LOCK, -1) == 0 && reg_read(&b, FR_CDR_LOCK) == 0x3FF, "CDR_LOCK field");
+  CHECK(reg_write(&b, FR_CDR_ACQ, -1) == 0 && reg_read(&b, FR_CDR_ACQ) == 0xFFFF, "CDR_ACQ field");
+  CHECK(reg_write(&b, FR_CDR_MANUAL, -1) == 0 && reg_read(&b, FR_CDR_MANUAL) == 0x7F, "CDR_MANUAL field");
+  for (size_t i = 0; i < sizeof latency_refused / sizeof latency_refused[0]; i++)
+    CHECK(reg_write(&b, FR_AFE_LATENCY, latency_refused[i]) == 1 && reg_read(&b, FR_AFE_LATENCY) == 2,
+          "AFE_LATENCY %d refused", latency_refused[i]);
+  CHECK(reg_write(&b, FR_AFE_LATENCY, 1) == 0 && reg_read(&b, FR_AFE_LATENCY) == 1, "AFE_LATENCY 1");
+  CHECK(reg_write(&b, FR_AFE_LATENCY, 0xF8) == 0 && reg_read(&b, FR_AFE_LATENCY) == 8, "AFE_LATENCY 8, reserved bits");
+  CHECK(transfer(&b, 1, FR_AFE_LATENCY, 0, 0x2, &data) == 0 && reg_read(&b, FR_AFE_LATENCY) == 8,
+        "AFE_LATENCY without its byte");
+
+  /* build-dependent reset values at 128 symbols */
+  start(&b, 128, 1);
+  CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00043540, "CDR_CTRL reset at 128");
+  CHECK(reg_read(&b, FR_CDR_FD) == 0x06588000 && reg_read(&b, FR_CDR_LOCK) == 0x200, "CDR_FD and CDR_LOCK reset at 128");
+  free(b.m);
 }
 
 /* ----------------------------------------------------------------------------
@@ -321,12 +347,473 @@ static void test_channel(void) {
   CHECK(whole.backward_slips > 0, "falling code slips backward");
 }
 
+/* ----------------------------------------------------------------------------
+ * Loop filter and rotation vote
+ * ------------------------------------------------------------------------- */
+static fr_cdr_regs loop_regs(uint32_t ctrl, uint32_t acq, uint32_t lock) {
+  fr_cdr_regs regs;
+
+  memset(&regs, 0, sizeof regs);
+  regs.manual = 0x55;
+  regs.ctrl = ctrl;
+  regs.fd = 0x000C8000;
+  regs.lock = lock;
+  regs.acq = acq;
+  regs.afe_latency = 2;
+  return regs;
+}
+
+static void step_word(fr_loop_state *loop, const fr_cdr_regs *regs, int valid, int detector, int open) {
+  fr_loop_entry word = {0, valid, detector, open};
+
+  fr_loop_step(loop, regs, &word);
+}
+
+static void test_loop(void) {
+  /* KP 4, KI 5, KP_ACQ 1, KI_ACQ 2 */
+  fr_cdr_regs regs = loop_regs(0x00021541, 0, 256);
+  fr_loop_state loop;
+  int votes[8];
+
+  /* proportional and integral paths, FREQ taken from before the edge */
+  memset(&loop, 0, sizeof loop);
+  loop.phase = 0x1000;
+  loop.freq = 256;
+  step_word(&loop, &regs, 1, 100, 0);
+  CHECK(loop.phase == 4104 && loop.freq == 259, "loop step +100: phase %u freq %d", loop.phase, loop.freq);
+  step_word(&loop, &regs, 1, -100, 0);
+  CHECK(loop.phase == 4099 && loop.freq == 255, "loop step -100 floors: phase %u freq %d", loop.phase, loop.freq);
+  step_word(&loop, &regs, 0, 5000, 0);
+  CHECK(loop.phase == 4100 && loop.freq == 255, "invalid word adds FREQ only: phase %u", loop.phase);
+
+  /* wrap and saturation */
+  loop.phase = 0;
+  loop.freq = -300;
+  step_word(&loop, &regs, 0, 0, 0);
+  CHECK(loop.phase == 65533 && loop.freq == -300, "PHASE wraps below 0: %u", loop.phase);
+  loop.freq = (1 << 19) - 10;
+  step_word(&loop, &regs, 1, 10000, 0);
+  CHECK(loop.freq == (1 << 19) - 1, "FREQ saturates high: %d", loop.freq);
+  loop.freq = -(1 << 19) + 5;
+  step_word(&loop, &regs, 1, -10000, 0);
+  CHECK(loop.freq == -(1 << 19), "FREQ saturates low: %d", loop.freq);
+
+  /* acquisition gear of two updates */
+  regs = loop_regs(0x00021541, 2, 256);
+  memset(&loop, 0, sizeof loop);
+  step_word(&loop, &regs, 1, 100, 0);
+  CHECK(loop.phase == 50 && loop.freq == 25 && loop.gear == 1, "gear update 1: phase %u freq %d", loop.phase, loop.freq);
+  step_word(&loop, &regs, 0, 0, 0);
+  loop.phase = 0;
+  loop.freq = 0;
+  step_word(&loop, &regs, 1, 100, 0);
+  CHECK(loop.phase == 6 && loop.freq == 3 && loop.gear == 3, "gear off after two updates");
+
+  /* manual mode */
+  regs = loop_regs(0x00021540, 2, 256);
+  step_word(&loop, &regs, 1, 100, 100);
+  CHECK(loop.phase == 0xAA00 && loop.freq == 0 && loop.gear == 0, "manual mode loads the code");
+
+  /* vote +1: entered negative, left positive */
+  memset(&loop, 0, sizeof loop);
+  votes[0] = fr_loop_vote(&loop, 50, 5, 12, 256, 3);
+  CHECK(votes[0] == 0 && !loop.inside, "closed word outside");
+  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3);
+  votes[1] = fr_loop_vote(&loop, 50, 16, 12, 256, 3);
+  votes[2] = fr_loop_vote(&loop, 50, 3, 12, 256, 3);
+  votes[3] = fr_loop_vote(&loop, -50, 3, 12, 256, 3);
+  CHECK(loop.inside && loop.entry_neg && !loop.exit_neg && loop.open_run == 2 && loop.closed_run == 2, "vote state");
+  votes[4] = fr_loop_vote(&loop, -50, 3, 12, 256, 3);
+  CHECK(!votes[0] && !votes[1] && !votes[2] && !votes[3] && votes[4] == 1, "vote +1 on the third closed word");
+  CHECK(!loop.inside && loop.open_run == 0 && loop.closed_run == 0, "vote leaves the eye");
+
+  /* vote -1, and no vote when entry and exit agree */
+  votes[0] = fr_loop_vote(&loop, 50, 12, 12, 256, 3);
+  votes[1] = fr_loop_vote(&loop, -50, 0, 12, 256, 3);
+  votes[2] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[3] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  CHECK(votes[3] == -1, "vote -1");
+  votes[0] = fr_loop_vote(&loop, 50, 12, 12, 256, 3);
+  for (int i = 1; i < 4; i++) votes[i] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  CHECK(votes[3] == 0 && !loop.inside, "no vote for equal signs");
+
+  /* an open word ends a closed run, and the exit sign is the first of three */
+  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3);
+  votes[1] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[2] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[3] = fr_loop_vote(&loop, 50, 12, 12, 256, 3);
+  votes[4] = fr_loop_vote(&loop, -50, 0, 12, 256, 3);
+  votes[5] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[6] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  CHECK(!votes[2] && !votes[5] && votes[6] == 0 && !loop.inside, "open word restarts the closed run");
+
+  /* lock after LOCK_WORDS open words, and no vote from a locked run */
+  regs = loop_regs(0x00021541, 0, 4);
+  regs.fd = 0x000C8000;
+  memset(&loop, 0, sizeof loop);
+  for (int i = 0; i < 3; i++) step_word(&loop, &regs, 1, -2, 12);
+  CHECK(!loop.locked && loop.open_run == 3, "not locked at 3 of 4");
+  step_word(&loop, &regs, 0, 0, 0);
+  CHECK(!loop.locked, "invalid word leaves the run");
+  step_word(&loop, &regs, 1, 2, 14);
+  CHECK(loop.locked && loop.open_run == 4, "locked at 4 of 4");
+  step_word(&loop, &regs, 1, 2, 16);
+  CHECK(loop.locked && loop.open_run == 4, "open run holds at LOCK_WORDS");
+  loop.freq = 0;
+  for (int i = 0; i < 3; i++) step_word(&loop, &regs, 1, 0, 0);
+  CHECK(!loop.locked && !loop.inside && loop.freq == 0, "locked run leaves without a vote");
+
+  /* FD_STEP enters FREQ with the vote */
+  memset(&loop, 0, sizeof loop);
+  step_word(&loop, &regs, 1, -1, 12);
+  for (int i = 0; i < 3; i++) step_word(&loop, &regs, 1, 0, 0);
+  CHECK(loop.freq == 0x8000 - 1, "FD_STEP added by a vote: FREQ %d", loop.freq);
+}
+
+/* ----------------------------------------------------------------------------
+ * Detector on crafted words
+ * ------------------------------------------------------------------------- */
+static void test_detector(void) {
+  /* computed from the formulas by a separate script: identity FFE, h1 0.5 */
+  static const int adc[3][8] = {{7, -15, -10, -9, 9, -4, -19, -19},
+                                {18, -4, -9, -3, -8, -22, -7, -8},
+                                {7, -2, -8, -4, 2, 8, -8, 3}};
+  static const int expected[3][2] = {{-80, 1}, {-172, 3}, {228, 3}};
+  fr_dp_regs regs;
+  fr_fix_set set;
+  fr_fix_rx rx;
+  fr_rx_out out;
+
+  fr_dp_regs_reset(&regs, 8);
+  regs.ffe_ctrl = 0x006;
+  regs.dfe = 64;
+  fr_fix_set_decode(&set, &regs, 8);
+  fr_fix_rx_start(&rx, 8, 8, 0);
+  for (int n = 0; n < 3; n++) {
+    fr_fix_rx_word(&rx, &set, adc[n], &out);
+    CHECK(out.detector == expected[n][0] && out.open == expected[n][1], "detector word %d: T %d, open %d", n,
+          out.detector, out.open);
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Slip stage against the stream it must cut
+ * ------------------------------------------------------------------------- */
+static void test_slip_stage(void) {
+  enum { SYMBOLS = 16, WORDS = 40, ALIGN = 2 };
+  static const int slips[WORDS] = {[3] = FR_SLIP_FORWARD,  [5] = FR_SLIP_FORWARD,  [6] = FR_SLIP_FORWARD,
+                                   [8] = FR_SLIP_BACKWARD, [10] = FR_SLIP_FORWARD, [11] = FR_SLIP_FORWARD,
+                                   [30] = FR_SLIP_FORWARD};
+  static int64_t stream[SYMBOLS * WORDS + ALIGN];
+  int adc[SYMBOLS];
+  int64_t ids[SYMBOLS];
+  int length = ALIGN;
+  int valid_words = 0;
+  int drops = 0;
+  int mismatches = 0;
+  fr_dp_regs regs;
+  fr_fix_set set;
+  fr_fix_rx rx;
+  fr_rx_out out;
+
+  fr_dp_regs_reset(&regs, 8);
+  fr_fix_set_decode(&set, &regs, 8);
+  fr_fix_rx_start(&rx, SYMBOLS, 8, ALIGN);
+  for (int i = 0; i < ALIGN; i++) stream[i] = -1;
+
+  for (int n = 0; n < WORDS; n++) {
+    int valid;
+
+    /* sample j of group g holds time slot 8j + g */
+    for (int g = 0; g < 8; g++)
+      for (int j = 0; j < 2; j++) {
+        adc[2 * g + j] = 0;
+        ids[2 * g + j] = 1000 * n + 8 * j + g;
+      }
+    for (int slot = (slips[n] == FR_SLIP_FORWARD); slot < SYMBOLS; slot++) stream[length++] = 1000 * n + slot;
+
+    valid = fr_fix_rx_slip_word(&rx, &set, adc, ids, slips[n], &out);
+    CHECK(valid == (length >= SYMBOLS * (valid_words + 1)), "word %d leaves when the stream holds a word", n);
+    if (!valid) {
+      drops++;
+      continue;
+    }
+    for (int i = 0; i < SYMBOLS; i++) {
+      int m = SYMBOLS * valid_words + i - 7;
+      mismatches += out.symbol[i] != (m < 0 ? -1 : stream[m]);
+    }
+    valid_words++;
+  }
+  CHECK(drops == 1 && mismatches == 0, "slip stage: %d drops, %d misplaced samples", drops, mismatches);
+  CHECK(rx.fill == (ALIGN + SYMBOLS * WORDS - 6) % SYMBOLS, "fill after six forward slips: %d", rx.fill);
+}
+
+/* ----------------------------------------------------------------------------
+ * Slip timing through the registers
+ * ------------------------------------------------------------------------- */
+static void test_slip_timing(void) {
+  bench b;
+  long write_edge;
+  int valid[12];
+
+  start(&b, 16, 4);
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 12; i++) tick(&b);
+
+  /* u: 60, 120, 180, then 200 slips forward at fill 0 */
+  reg_write(&b, FR_CDR_MANUAL, 60);
+  reg_write(&b, FR_CDR_MANUAL, 120);
+  reg_write(&b, FR_CDR_MANUAL, 52);
+  tick(&b);
+  write_edge = b.edge;
+  reg_write(&b, FR_CDR_MANUAL, 72);
+  for (int i = 1; i < 12; i++) {
+    tick(&b);
+    valid[i] = fr_rx_valid(b.m);
+  }
+  CHECK(valid[8] && !valid[9] && valid[10], "forward slip at fill 0 drops valid at E+9 only");
+  CHECK(((fr_model *)b.m)->channel.forward_slips == 1, "AFE slipped forward once");
+
+  /* counts land at t + 10 = E + 13 */
+  while (b.edge < write_edge + 13) tick(&b);
+  CHECK(((fr_model *)b.m)->rx.live.dropped == 0 && ((fr_model *)b.m)->rx.live.slip_forward == 0,
+        "slip counts not landed after E+12");
+  reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
+  CHECK(((fr_model *)b.m)->rx.live.dropped == 1 && ((fr_model *)b.m)->rx.live.slip_forward == 1,
+        "slip counts landed at E+13");
+  CHECK(reg_read(&b, FR_CNT_DROPPED) == 0 && reg_read(&b, FR_CNT_SLIP_FWD) == 0, "snapshot at E+13 misses them");
+  reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
+  CHECK(reg_read(&b, FR_CNT_DROPPED) == 1 && reg_read(&b, FR_CNT_SLIP_FWD) == 1, "slip counts after E+13");
+
+  /* u: 12, -48, then -108 slips backward */
+  reg_write(&b, FR_CDR_MANUAL, 12);
+  reg_write(&b, FR_CDR_MANUAL, 80);
+  reg_write(&b, FR_CDR_MANUAL, 20);
+  for (int i = 0; i < 16; i++) tick(&b);
+  reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
+  CHECK(reg_read(&b, FR_CNT_SLIP_BWD) == 1 && reg_read(&b, FR_CNT_DROPPED) == 1, "backward slip counted, no drop");
+  CHECK(fr_afe_lost(b.m) == 1, "AFE lost one symbol");
+
+  /* a code reaches the AFE word captured two edges after it shows */
+  write_edge = b.edge;
+  reg_write(&b, FR_CDR_MANUAL, 36);
+  tick(&b);
+  CHECK(fr_rx_code(b.m) == 36, "code shows after E+1");
+  tick(&b);
+  CHECK(fabs(((fr_model *)b.m)->channel.slot_phase[0] - 20 / 128.0) < 1e-9, "word at E+2 keeps the old code");
+  tick(&b);
+  CHECK(fabs(((fr_model *)b.m)->channel.slot_phase[0] - 36 / 128.0) < 1e-9, "word at E+3 uses the new code");
+
+  /* rst_n restarts the tracker and the AFE at 0 */
+  fr_afe_step(b.m, b.code_after_previous);
+  fr_rx_reset(b.m);
+  CHECK(((fr_model *)b.m)->channel.unwrapped == 0 && fr_rx_code(b.m) == 0, "rst_n restarts u and the code");
+  fr_afe_step(b.m, 36);
+  CHECK(((fr_model *)b.m)->channel.unwrapped == 0, "first code after rst_n taken as 0");
+  free(b.m);
+}
+
+/* ----------------------------------------------------------------------------
+ * Manual ramps that follow a frequency offset across many slips
+ * ------------------------------------------------------------------------- */
+static void run_ramp(const char *name, double ppm, int forward) {
+  enum { SYMBOLS = 16, CLOCKS = 1600, ALIGN = 3, HOLD = 10, SETTLED = 200 };
+  double codes_per_clock = -ppm * 1e-6 * SYMBOLS * 128.0;
+  long repeats = 0;
+  long gaps = 0;
+  long last = -1;
+  long errors_settled = 0;
+  long slips;
+  long dropped;
+  long errors;
+  long words;
+  int data;
+  bench b;
+
+  start(&b, SYMBOLS, 9);
+  CHECK(fr_model_set(b.m, "ppm", ppm) == 0, "%s: ppm", name);
+  reg_write(&b, FR_ALIGN, ALIGN);
+  reg_write(&b, FR_CTRL, 0);
+  for (int clock = 0; clock < CLOCKS; clock++) {
+    /* the code reaches the AFE word three edges after its write */
+    int code = (int)lround(codes_per_clock * (double)(b.edge + 3)) & 127;
+
+    /* startup errors are taken off, and a held code for the last clocks
+     * leaves no slip in flight */
+    if (clock == SETTLED)
+      reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
+    else if (clock == SETTLED + 1)
+      errors_settled = reg_read(&b, FR_CNT_PRBS_ERR);
+    else if (clock >= CLOCKS - HOLD)
+      transfer(&b, 0, FR_ID, 0, 0, &data);
+    else
+      reg_write(&b, FR_CDR_MANUAL, code);
+
+    if (!fr_rx_valid(b.m)) continue;
+    for (int slot = 0; slot < SYMBOLS; slot++) {
+      long symbol = (long)fr_rx_symbol(b.m, slot);
+      if (symbol < 0) continue;
+      repeats += last >= 0 && symbol <= last;
+      gaps += (last >= 0 && symbol > last + 1) ? symbol - last - 1 : 0;
+      if (symbol > last) last = symbol;
+    }
+  }
+  for (int i = 0; i < 16; i++) tick(&b);
+  reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
+  slips = reg_read(&b, forward ? FR_CNT_SLIP_FWD : FR_CNT_SLIP_BWD);
+  dropped = reg_read(&b, FR_CNT_DROPPED);
+  errors = reg_read(&b, FR_CNT_PRBS_ERR) - errors_settled;
+  words = reg_read(&b, FR_CNT_WORDS);
+
+  if (forward) {
+    CHECK(slips >= 10 && repeats == 0 && gaps == 0, "%s: %ld slips, %ld repeats, %ld gaps", name, slips, repeats, gaps);
+    CHECK(errors == 0 && words > 1000, "%s: %ld PRBS errors in %ld words", name, errors, words);
+    CHECK(dropped == (slips > ALIGN ? (slips - ALIGN - 1) / SYMBOLS + 1 : 0) && dropped > 0, "%s: %ld dropped", name,
+          dropped);
+  } else {
+    CHECK(slips >= 10 && repeats == 0 && gaps == fr_afe_lost(b.m), "%s: %ld slips, %ld gaps, %lld lost", name, slips,
+          gaps, fr_afe_lost(b.m));
+    CHECK(dropped == 0 && errors > 0, "%s: no drops, %ld PRBS errors from lost symbols", name, errors);
+  }
+  free(b.m);
+}
+
+static void test_ramps(void) {
+  run_ramp("ramp up, -500 ppm", -500.0, 1);
+  run_ramp("ramp down, +500 ppm", 500.0, 0);
+}
+
+/* ----------------------------------------------------------------------------
+ * Loop latency from a phase step in the AFE
+ * ------------------------------------------------------------------------- */
+/* Two instances see the same data and noise, and one of them steps its
+ * sampling phase from AFE word STEP_WORD on. That word is captured at the
+ * edge of the same number, and its detector output reaches PHASE nine edges
+ * later, so CDR_PHASE must differ first after edge STEP_WORD + 9. */
+static void test_loop_latency(void) {
+  enum { STEP_WORD = 400, LAST_EDGE = 420 };
+  static const char *const keys[] = {"pulse[0]", "pulse[1]", "pulse[2]", "pulse[3]", "pulse_main", "noise_rms"};
+  static const double values[] = {0.5, 5.0, 2.25, 0.75, 1, 1.0};
+  bench plain;
+  bench stepped;
+  long first_difference = -1;
+  int data;
+
+  start(&plain, 16, 11);
+  start(&stepped, 16, 11);
+  for (size_t i = 0; i < sizeof keys / sizeof keys[0]; i++) {
+    fr_model_set(plain.m, keys[i], values[i]);
+    fr_model_set(stepped.m, keys[i], values[i]);
+  }
+  CHECK(fr_model_set(stepped.m, "phase_step", 0.25) == 0 && fr_model_set(stepped.m, "phase_step_word", STEP_WORD) == 0,
+        "phase step keys");
+
+  for (bench *b = &plain; b; b = (b == &plain) ? &stepped : NULL) {
+    reg_write(b, FR_FFE_TAP_LO, 0x0150F801);
+    reg_write(b, FR_FFE_TAP_HI, (int)0xFFFF06F3);
+    reg_write(b, FR_FFE_CTRL, 0x206);
+    reg_write(b, FR_DFE, 58);
+    reg_write(b, FR_ALIGN, 5);
+    reg_write(b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+    reg_write(b, FR_CTRL, 0);
+    for (int i = 0; i < 10; i++) tick(b);
+    reg_write(b, FR_CDR_CTRL, (int)(FR_CDR_CTRL_RESET(16) | FR_CDR_CTRL_LOOP));
+  }
+
+  while (plain.edge <= LAST_EDGE) {
+    long edge = plain.edge;
+    int phase_plain = 0;
+    int phase_stepped = 0;
+    transfer(&plain, 0, FR_CDR_PHASE, 0, 0, &data);
+    transfer(&stepped, 0, FR_CDR_PHASE, 0, 0, &data);
+    phase_plain = (int)((fr_model *)plain.m)->rx.loop.phase;
+    phase_stepped = (int)((fr_model *)stepped.m)->rx.loop.phase;
+    if (first_difference < 0 && phase_plain != phase_stepped) first_difference = edge;
+  }
+  CHECK(first_difference == STEP_WORD + 9, "phase step at word %d first moves PHASE after edge %ld",
+        STEP_WORD, first_difference);
+  free(plain.m);
+  free(stepped.m);
+}
+
+/* ----------------------------------------------------------------------------
+ * Datapath reset and rst_n while the loop tracks
+ * ------------------------------------------------------------------------- */
+static void setup_target_channel(bench *b) {
+  static const char *const keys[] = {"pulse[0]", "pulse[1]", "pulse[2]", "pulse[3]", "pulse_main", "noise_rms"};
+  static const double values[] = {0.5, 5.0, 2.25, 0.75, 1, 1.0};
+
+  for (size_t i = 0; i < sizeof keys / sizeof keys[0]; i++) fr_model_set(b->m, keys[i], values[i]);
+  reg_write(b, FR_FFE_TAP_LO, 0x0150F801);
+  reg_write(b, FR_FFE_TAP_HI, (int)0xFFFF06F3);
+  reg_write(b, FR_FFE_CTRL, 0x206);
+  reg_write(b, FR_DFE, 58);
+  reg_write(b, FR_ALIGN, 5);
+  reg_write(b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+}
+
+static void test_cdr_reset(void) {
+  bench b;
+  uint32_t phase_before;
+  int code_before;
+  int freq;
+  int status;
+
+  start(&b, 16, 12);
+  setup_target_channel(&b);
+  fr_model_set(b.m, "ppm", 200.0);
+  reg_write(&b, FR_CTRL, 0);
+  reg_write(&b, FR_CDR_CTRL, (int)(FR_CDR_CTRL_RESET(16) | FR_CDR_CTRL_LOOP));
+  for (int i = 0; i < 1500; i++) tick(&b);
+  freq = reg_read(&b, FR_CDR_FREQ);
+  status = reg_read(&b, FR_STATUS);
+  /* +200 ppm at 16 symbols is -0.41 codes a clock, -26844 in FREQ */
+  CHECK(freq > -29500 && freq < -24200 && (status & FR_STATUS_CDR_LOCKED), "tracking +200 ppm: FREQ %d, STATUS 0x%x",
+        freq, status);
+  CHECK(fabs(fr_afe_phase_error(b.m)) < 1.0 / 16, "tracking within 1/16 UI");
+
+  /* datapath reset holds PHASE from the edge after it lands and clears FREQ
+   * and the lock at once */
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET);
+  phase_before = ((fr_model *)b.m)->rx.loop.phase;
+  code_before = fr_rx_code(b.m);
+  for (int i = 0; i < 5; i++) tick(&b);
+  CHECK(reg_read(&b, FR_CDR_PHASE) == (int)phase_before && reg_read(&b, FR_CDR_FREQ) == 0, "PHASE holds, FREQ 0");
+  CHECK(reg_read(&b, FR_STATUS) == FR_STATUS_DP_IN_RESET && fr_rx_code(b.m) == code_before, "lock clear, code holds");
+
+  /* the loop takes up again from the held phase with FREQ 0 */
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 1500; i++) tick(&b);
+  CHECK(fabs(fr_afe_phase_error(b.m)) < 1.0 / 16 && (reg_read(&b, FR_STATUS) & FR_STATUS_CDR_LOCKED),
+        "tracking again after the datapath reset");
+
+  /* rst_n clears PHASE and FREQ */
+  for (int i = 0; i < 2; i++) {
+    fr_afe_step(b.m, b.code_after_previous);
+    fr_rx_reset(b.m);
+    finish_edge(&b);
+  }
+  tick(&b);
+  tick(&b);
+  CHECK(reg_read(&b, FR_CDR_PHASE) == 0 && reg_read(&b, FR_CDR_FREQ) == 0 && fr_rx_code(b.m) == 0,
+        "rst_n clears the loop");
+  CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00010210, "rst_n returns CDR_CTRL to manual");
+  free(b.m);
+}
+
 int main(void) {
   test_numeric();
   test_channel();
   test_registers();
   test_timing();
   test_links();
+  test_loop();
+  test_detector();
+  test_slip_stage();
+  test_slip_timing();
+  test_ramps();
+  test_loop_latency();
+  test_cdr_reset();
   printf("%s\n", failed ? "FAIL" : "PASS");
   printf("fr_target_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

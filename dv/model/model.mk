@@ -14,12 +14,12 @@ MODEL_INC    := -I$(MODEL_DIR) -I$(MODEL_DIR)/../../include
 # Sources
 # ----------------------------------------------------------------------------
 MODEL_SRCS := $(addprefix $(MODEL_DIR)/,fr_numeric.c fr_channel.c fr_receiver.c \
-                fr_rx_model.c fr_scenario.c fr_model_dpi.c)
+                fr_rx_model.c fr_phase.c fr_scenario.c fr_model_dpi.c)
 MODEL_HDRS := $(addprefix $(MODEL_DIR)/,fr_model.h fr_core.h) $(MODEL_DIR)/../../include/fr_regs.h
 MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SRCS))
 MODEL_LIB  := $(MODEL_BUILD)/libfr_model.a
 MODEL_SO   := $(MODEL_BUILD)/libfr_model.so
-MODEL_PROGRAMS := $(addprefix $(MODEL_BUILD)/,fr_target_loss fr_target_ser fr_target_selftest)
+MODEL_PROGRAMS := $(addprefix $(MODEL_BUILD)/,fr_target_loss fr_target_ser fr_target_selftest fr_target_lock)
 
 # ----------------------------------------------------------------------------
 # Rules
@@ -44,6 +44,7 @@ $(MODEL_BUILD)/fr_%: $(MODEL_DIR)/fr_%.c $(MODEL_LIB) $(MODEL_HDRS)
 model-selftest: $(MODEL_BUILD)/fr_target_selftest
 	$(MODEL_BUILD)/fr_target_selftest
 
-model-targets: $(MODEL_BUILD)/fr_target_loss $(MODEL_BUILD)/fr_target_ser
+model-targets: $(MODEL_BUILD)/fr_target_loss $(MODEL_BUILD)/fr_target_ser $(MODEL_BUILD)/fr_target_lock
 	$(MODEL_BUILD)/fr_target_ser $(MODEL_CASES)/target_ser.scn
 	$(MODEL_BUILD)/fr_target_loss $(MODEL_CASES)/target_loss.scn
+	$(MODEL_BUILD)/fr_target_lock $(MODEL_CASES)/target_lock.scn
