@@ -51,23 +51,29 @@ module fr_tb;
 
   localparam int DATA_CHUNKS = WORD_BITS / 32;
 
-  fr_tb_tests    env;
-  apb_phase_t    apb_phase;
-  fr_tb_apb_item apb_active;
-  int            apb_idle_left;
-  bit            rst_at_edge;
-  bit            expected_pready;
+  fr_tb_cdr_tests env;
+  apb_phase_t     apb_phase;
+  fr_tb_apb_item  apb_active;
+  int             apb_idle_left;
+  bit             rst_at_edge;
+  bit             expected_pready;
 
   // Every input changes at the falling edge. The outputs of edge t are
   // sampled at the falling edge after it, and the APB response that edge t
   // takes is sampled a quarter period before it.
-  function automatic void drive_afe(code_t code);
+  //
+  // The AFE word captured at edge t + 1 is built after edge t from the code
+  // the block drove after edge t - 1, which the model applies at once for an
+  // AFE latency of 2 and holds back one word for each edge beyond.
+  function automatic void drive_afe(code_t code, int twin_code, int capture_edge);
     fr_afe_step(env.model, int'(code));
     for (int g = 0; g < GROUPS; g++) begin
       for (int j = 0; j < GROUP_SAMPLES; j++) begin
         adc_sample[g][j] = ADC_W'(fr_afe_sample(env.model, g, j));
       end
     end
+    env.afe_word_built(capture_edge);
+    if (env.twin != null) fr_afe_step(env.twin, twin_code);
   endfunction
 
   // Idle cycles carry random address and data, which the block must ignore
@@ -120,6 +126,14 @@ module fr_tb;
     string what;
     error = fr_rx_apb(env.model, int'(item.write), int'(item.addr), int'(item.wdata),
                       int'(item.strb), rdata);
+    if (env.twin != null) begin
+      int twin_rdata;
+      void'(fr_rx_apb(
+          env.twin, int'(item.write), int'(item.addr), int'(item.wdata), int'(item.strb), twin_rdata
+      ));
+      item.twin_rdata = twin_rdata;
+    end
+    env.note_landing(item, error != 0, env.edge_count);
     what = $sformatf("edge %0d, APB %s", env.edge_count, item.describe());
     if (pslverr !== 1'(error) || prdata !== data_t'(rdata)) begin
       env.fail($sformatf(
@@ -184,6 +198,7 @@ module fr_tb;
       env.words++;
       env.valid_edges.push_back(env.edge_count);
     end
+    env.check_rx_word(env.edge_count, rx_valid);
     if (pi_code !== code_t'(expected_code)) begin
       env.fail($sformatf(
                "edge %0d: pi_code expected %0d, seen %0d", env.edge_count, expected_code, pi_code));
@@ -197,35 +212,26 @@ module fr_tb;
     expected_pready = 1'(expected_ready);
   endfunction
 
-  // Short-way step of the code, as the AFE unwraps it
-  function automatic int code_step(code_t from, code_t to);
-    int difference;
-    difference = int'(to) - int'(from);
-    if (difference > 64) difference -= 128;
-    if (difference < -64) difference += 128;
-    return difference;
-  endfunction
-
   task automatic cycle_loop();
     logic  sampled_pready;
     logic  sampled_pslverr;
     data_t sampled_prdata;
-    code_t code_at_edge;
-    code_t code_seen;
     bit    landed;
+    code_t code_before;
+    int    twin_code_before;
 
     // A real falling edge of rst_n, so the asynchronous reset acts before edge 1
     #(SAMPLE_DELAY / 2);
-    rst_n           = 1'b0;
-    rst_at_edge     = 1'b0;
-    apb_phase       = APB_IDLE;
-    apb_active      = null;
-    apb_idle_left   = 0;
-    expected_pready = 1'b0;
-    code_at_edge    = '0;
-    code_seen       = '0;
+    rst_n            = 1'b0;
+    rst_at_edge      = 1'b0;
+    apb_phase        = APB_IDLE;
+    apb_active       = null;
+    apb_idle_left    = 0;
+    expected_pready  = 1'b0;
+    code_before      = '0;
+    twin_code_before = 0;
     drive_apb();
-    drive_afe('0);
+    drive_afe('0, 0, 1);
     #(SAMPLE_DELAY);
     sampled_pready  = apb_rsp.pready;
     sampled_pslverr = apb_rsp.pslverr;
@@ -239,6 +245,8 @@ module fr_tb;
       landed = 1'b0;
       if (!rst_at_edge) begin
         fr_rx_reset(env.model);
+        if (env.twin != null) fr_rx_reset(env.twin);
+        env.note_rst_n(env.edge_count);
         if (sampled_pready !== 1'b0) begin
           env.fail($sformatf("edge %0d: pready high under rst_n", env.edge_count));
         end
@@ -254,24 +262,28 @@ module fr_tb;
         landed = apb_phase == APB_ACCESS && sampled_pready === 1'b1;
         if (landed) land_transfer(apb_active, sampled_pslverr, sampled_prdata);
         fr_rx_edge(env.model);
+        if (env.twin != null) fr_rx_edge(env.twin);
       end
       compare_outputs();
+      env.design_codes.push_back(int'(pi_code));
+      if (env.twin != null) begin
+        env.twin_codes.push_back(fr_rx_code(env.twin));
+        env.peek_phases();
+      end
       if (env.edge_count > env.watchdog_limit) begin
         env.fail($sformatf("watchdog: no end after %0d edges", env.watchdog_limit));
       end
 
-      // The AFE takes the code of the previous edge
-      drive_afe(code_at_edge);
-      env.code_unwrapped += code_step(code_seen, pi_code);
-      if (env.code_unwrapped < CODE_WINDOW_LOW || env.code_unwrapped >= CODE_WINDOW_HIGH) begin
-        env.fail($sformatf("edge %0d: pi_code left the window that makes no slip", env.edge_count));
-      end
-      code_at_edge = code_seen;
-      code_seen    = pi_code;
+      // Slip tracker, the word this edge captured, and the next AFE word
+      env.track_pi_code(pi_code, env.edge_count, !rst_at_edge);
+      env.accept_word(env.edge_count);
+      drive_afe(code_before, twin_code_before, env.edge_count + 1);
+      code_before = pi_code;
+      if (env.twin != null) twin_code_before = fr_rx_code(env.twin);
 
       // Inputs for the next edge
-      rst_n        = env.rst_request;
-      rst_at_edge  = env.rst_request;
+      rst_n       = env.rst_request;
+      rst_at_edge = env.rst_request;
       next_apb_phase(landed);
       drive_apb();
 

@@ -52,6 +52,23 @@ package fr_tb_pkg;
   import "DPI-C" function int fr_rx_code(input chandle model);
   import "DPI-C" function int fr_rx_pready(input chandle model);
 
+  // Symbol indices and phases, for the accounting and the lock figures
+  import "DPI-C" function longint fr_afe_symbol(
+    input chandle model,
+    input int     slot
+  );
+  import "DPI-C" function longint fr_rx_symbol(
+    input chandle model,
+    input int     slot
+  );
+  import "DPI-C" function real fr_afe_phase_error(input chandle model);
+  import "DPI-C" function real fr_afe_slot_phase_error(
+    input chandle model,
+    input int     slot
+  );
+  import "DPI-C" function real fr_model_true_phase(input chandle model);
+  import "DPI-C" function longint fr_afe_lost(input chandle model);
+
   // ==========================================================================
   // Register map
   // ==========================================================================
@@ -75,6 +92,9 @@ package fr_tb_pkg;
   localparam addr_t FR_DFE              = 13'h04C;
   localparam addr_t FR_THRESH           = 13'h050;
   localparam addr_t FR_CDR_MANUAL       = 13'h060;
+  localparam addr_t FR_CDR_CTRL         = 13'h064;
+  localparam addr_t FR_CDR_FD           = 13'h068;
+  localparam addr_t FR_CDR_LOCK         = 13'h06C;
   localparam addr_t FR_PRBS_CTRL        = 13'h070;
   localparam addr_t FR_CNT_CTRL         = 13'h080;
   localparam addr_t FR_CNT_WORDS        = 13'h084;
@@ -83,6 +103,13 @@ package fr_tb_pkg;
   localparam addr_t FR_CNT_PRBS_BITS_LO = 13'h090;
   localparam addr_t FR_CNT_PRBS_BITS_HI = 13'h094;
   localparam addr_t FR_CNT_PRBS_RESEED  = 13'h098;
+  localparam addr_t FR_CNT_SLIP_FWD     = 13'h09C;
+  localparam addr_t FR_CNT_SLIP_BWD     = 13'h0A0;
+  localparam addr_t FR_CNT_DROPPED      = 13'h0A4;
+  localparam addr_t FR_CDR_ACQ          = 13'h0B0;
+  localparam addr_t FR_AFE_LATENCY      = 13'h0B4;
+  localparam addr_t FR_CDR_PHASE        = 13'h0C0;
+  localparam addr_t FR_CDR_FREQ         = 13'h0C4;
 
   localparam data_t FR_ID_VALUE         = 32'h4652_0001;
 
@@ -90,6 +117,8 @@ package fr_tb_pkg;
   localparam data_t CTRL_APPLY          = 32'h0000_0002;
   localparam data_t STATUS_DP_IN_RESET  = 32'h0000_0001;
   localparam data_t STATUS_PRBS_LOCKED  = 32'h0000_0002;
+  localparam data_t STATUS_CDR_LOCKED   = 32'h0000_0004;
+  localparam data_t CDR_CTRL_LOOP       = 32'h0000_0001;
   localparam data_t MODE_NRZ            = 32'h0000_0001;
   localparam data_t MODE_MLSE           = 32'h0000_0002;
   localparam data_t MODE_GRAY           = 32'h0000_0004;
@@ -113,6 +142,31 @@ package fr_tb_pkg;
     return data_t'({8'(RX_LATENCY), 8'(MLSE_BLOCKS), 8'(GROUPS), 8'(SYMBOLS)});
   endfunction
 
+  // Loop gains by build size: KP = log2(S) - 3, KI = log2(S) - 2, and one less
+  // for the acquisition gear
+  function automatic data_t cdr_ctrl_reset();
+    int kp;
+    int ki;
+    kp = $clog2(SYMBOLS) - 3;
+    ki = $clog2(SYMBOLS) - 2;
+    return data_t'({12'h0, 4'(ki - 1), 4'(kp - 1), 4'(ki), 4'(kp), 4'h0});
+  endfunction
+
+  // Vote settings by build size: words of 32 symbols and more open at
+  // 11 S/16 and close after 6 words, narrower words at 3 S/4 and 11 words
+  function automatic data_t cdr_fd_reset();
+    if (SYMBOLS >= 32) return data_t'({4'h0, 4'd6, 8'(11 * SYMBOLS / 16), 16'h8000});
+    return data_t'({4'h0, 4'd11, 8'(3 * SYMBOLS / 4), 16'h8000});
+  endfunction
+
+  function automatic data_t cdr_lock_reset();
+    return SYMBOLS >= 32 ? 32'h0000_0200 : 32'h0000_0100;
+  endfunction
+
+  function automatic data_t cdr_ctrl_word(bit loop, int kp, int ki, int kp_acq, int ki_acq);
+    return data_t'({12'h0, 4'(ki_acq), 4'(kp_acq), 4'(ki), 4'(kp), 3'h0, loop});
+  endfunction
+
   // MODE[1] is left out of the writable mask because this release reserves it
   function automatic void register_table(ref reg_row_t rows[$]);
     rows.delete();
@@ -134,7 +188,15 @@ package fr_tb_pkg;
     rows.push_back('{FR_DFE, "DFE", 32'h0000_0000, 32'h0000_00FF, 1'b0});
     rows.push_back('{FR_THRESH, "THRESH", 32'h0030_00D0, 32'h00FF_FFFF, 1'b0});
     rows.push_back('{FR_CDR_MANUAL, "CDR_MANUAL", 32'h0000_0000, 32'h0000_007F, 1'b0});
-    rows.push_back('{FR_PRBS_CTRL, "PRBS_CTRL", 32'h0004_0000 | fr_pkg::SYMBOLS / 2, 32'h00FF_01FF, 1'b0});
+    rows.push_back('{FR_CDR_CTRL, "CDR_CTRL", cdr_ctrl_reset(), 32'h000F_FFF1, 1'b0});
+    rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h0FFF_FFFF, 1'b0});
+    rows.push_back('{FR_CDR_LOCK, "CDR_LOCK", cdr_lock_reset(), 32'h0000_03FF, 1'b0});
+    rows.push_back('{FR_CDR_ACQ, "CDR_ACQ", 32'h0000_0000, 32'h0000_FFFF, 1'b0});
+    rows.push_back('{FR_AFE_LATENCY, "AFE_LATENCY", 32'h0000_0002, 32'h0000_000F, 1'b0});
+    rows.push_back('{FR_CDR_PHASE, "CDR_PHASE", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_CDR_FREQ, "CDR_FREQ", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_PRBS_CTRL, "PRBS_CTRL", 32'h0004_0000 | fr_pkg::SYMBOLS / 2, 32'h00FF_01FF,
+                   1'b0});
     rows.push_back('{FR_CNT_CTRL, "CNT_CTRL", 32'h0000_0000, 32'h0000_0000, 1'b0});
     rows.push_back('{FR_CNT_WORDS, "CNT_WORDS", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CNT_FFE_SAT, "CNT_FFE_SAT", 32'h0, '0, 1'b1});
@@ -142,6 +204,9 @@ package fr_tb_pkg;
     rows.push_back('{FR_CNT_PRBS_BITS_LO, "CNT_PRBS_BITS_LO", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CNT_PRBS_BITS_HI, "CNT_PRBS_BITS_HI", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CNT_PRBS_RESEED, "CNT_PRBS_RESEED", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_CNT_SLIP_FWD, "CNT_SLIP_FWD", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_CNT_SLIP_BWD, "CNT_SLIP_BWD", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_CNT_DROPPED, "CNT_DROPPED", 32'h0, '0, 1'b1});
   endfunction
 
   function automatic bit is_mapped(addr_t addr);
@@ -209,6 +274,9 @@ package fr_tb_pkg;
     longint prbs_err;
     longint prbs_bits;
     longint prbs_reseed;
+    longint slip_forward;
+    longint slip_backward;
+    longint dropped;
   } counts_t;
 
   // ==========================================================================
@@ -234,6 +302,7 @@ package fr_tb_pkg;
     data_t       rdata;
     logic        slverr;
     int          edge_landed;
+    int          twin_rdata;
 
     function new(bit write, addr_t addr, data_t wdata, strb_t strb);
       this.write        = write;
@@ -412,5 +481,6 @@ package fr_tb_pkg;
 
   `include "fr_tb_env.svh"
   `include "fr_tb_tests.svh"
+  `include "fr_tb_cdr_tests.svh"
 
 endpackage

@@ -118,6 +118,7 @@ class fr_tb_tests extends fr_tb_env;
         if (rows[i].addr == FR_ALIGN) value[6:0] = 7'(rng.range(0, SYMBOLS - 1));
         if (rows[i].addr == FR_CTRL) value[1] = 1'b0;
         if (rows[i].addr == FR_CDR_MANUAL) value[6:0] = 7'(rng.range(0, 40));
+        if (rows[i].addr == FR_AFE_LATENCY) value[3:0] = 4'(rng.range(1, AFE_LAT_MAX));
         write(rows[i].addr, value, 4'hF, 0);
         read_expect(rows[i].addr, value & rows[i].writable);
         if (rows[i].addr == FR_CDR_MANUAL) write(FR_CDR_MANUAL, 0, 4'hF, 0);
@@ -133,7 +134,8 @@ class fr_tb_tests extends fr_tb_env;
       do
       row = rows[rng.range(0, rows.size()-1)];
       while (row.read_only || row.addr == FR_ORDER || row.addr == FR_ALIGN || row.addr == FR_CTRL ||
-             row.addr == FR_CNT_CTRL || row.addr == FR_CDR_MANUAL || row.addr == FR_PRBS_CTRL);
+             row.addr == FR_CNT_CTRL || row.addr == FR_CDR_MANUAL || row.addr == FR_PRBS_CTRL ||
+             row.addr == FR_AFE_LATENCY);
       read(row.addr, old_value, 0);
       value = rng.next32();
       strb  = 4'(rng.range(0, 15));
@@ -186,7 +188,10 @@ class fr_tb_tests extends fr_tb_env;
       if (!is_mapped(addr)) read_expect(addr, 0, '1, 1);
     end
     for (addr_t a = 13'h054; a < 13'h060; a += 4) write(a, '1, 4'hF, 1);
-    for (addr_t a = 13'h09C; a < 13'h0A8; a += 4) read_expect(a, 0, '1, 1);
+    for (addr_t a = 13'h074; a < 13'h080; a += 4) write(a, '1, 4'hF, 1);
+    for (addr_t a = 13'h0A8; a < 13'h0B0; a += 4) read_expect(a, 0, '1, 1);
+    for (addr_t a = 13'h0B8; a < 13'h0C0; a += 4) read_expect(a, 0, '1, 1);
+    for (addr_t a = 13'h0C8; a < 13'h100; a += 4) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h1000; a < 13'h1010; a += 4) read_expect(a, 0, '1, 1);
 
     // Writes to read-only registers, full and partial strobes
@@ -228,6 +233,20 @@ class fr_tb_tests extends fr_tb_env;
     write(FR_ALIGN, SYMBOLS - 1, 4'hF, 0);
     read_expect(FR_ALIGN, SYMBOLS - 1);
     write(FR_ALIGN, 0, 4'hF, 0);
+
+    // AFE_LATENCY outside 1..8, by the merged field as for ALIGN
+    expect_no_effect(FR_AFE_LATENCY, 0, 4'hF);
+    expect_no_effect(FR_AFE_LATENCY, 9, 4'hF);
+    expect_no_effect(FR_AFE_LATENCY, 15, 4'b0001);
+    expect_no_effect(FR_AFE_LATENCY, 32'hFFFF_FF10, 4'hF);
+    expect_no_effect(FR_AFE_LATENCY, data_t'(rng.range(9, 15)), 4'b0011);
+    write(FR_AFE_LATENCY, 32'hFFFF_FF00, 4'b1110, 0);
+    read_expect(FR_AFE_LATENCY, 2);
+    write(FR_AFE_LATENCY, 32'h0000_0038, 4'hF, 0);
+    read_expect(FR_AFE_LATENCY, 8);
+    write(FR_AFE_LATENCY, 1, 4'hF, 0);
+    read_expect(FR_AFE_LATENCY, 1);
+    write(FR_AFE_LATENCY, 2, 4'hF, 0);
 
     // Command bits act only under their strobe and read 0
     write(FR_CTRL, CTRL_DP_RESET | CTRL_APPLY, 4'hF, 0);

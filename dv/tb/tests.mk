@@ -12,14 +12,26 @@ TB_DIRECTED := tb_smoke tb_registers tb_apb_errors tb_apply tb_ffe_saturation \
 TB_LINE_CODES := tb_pam4 tb_pam4_gray tb_pam4_precode tb_pam4_gray_precode \
                  tb_nrz tb_nrz_precode
 
+# Clock recovery and slips, each on seeds 1 and 2 (odd and even pick the
+# variant where a test has two)
+TB_CDR := tb_loop_latency tb_wrap_full_scale tb_boundary_park tb_boundary_park_jitter \
+          tb_manual_steps tb_drift_loss tb_bubbles tb_cdr_reset tb_cdr_registers \
+          tb_cdr_acq_write tb_close_words tb_lock_plus tb_lock_minus
+
+TB_LOCK_SEEDS := 1 2 3 4 5 6 7 8
+
 # ----------------------------------------------------------------------------
 # Layout size, 16 symbols a clock
 # ----------------------------------------------------------------------------
 TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                $(foreach test,$(TB_LINE_CODES),$(test):1) \
+               $(foreach test,$(TB_CDR),$(test):1 $(test):2) \
+               tb_manual_steps:4 tb_loop_latency:3 tb_loop_latency:4 tb_step_half_ui:1 \
+               tb_close_words:3 \
                $(foreach seed,1 2 3 4 5 6 7 8,tb_random:$(seed)) \
                $(foreach seed,1 2 3 4 5 6 7 8,tb_random_reset:$(seed)) \
-               $(foreach seed,1 2 3 4 5 6 7 8,tb_loss_channel:$(seed))
+               $(foreach seed,1 2 3 4 5 6 7 8,tb_loss_channel:$(seed)) \
+               $(foreach seed,1 2 3 4 5 6,tb_random_cdr:$(seed))
 
 # ----------------------------------------------------------------------------
 # Product size, 128 symbols a clock
@@ -27,12 +39,16 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
 TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_pam4_gray_precode:3 tb_nrz_precode:3 \
                 tb_random:11 tb_random:12 tb_random_reset:11 tb_random_reset:12 \
-                tb_loss_channel:1 tb_loss_channel:2
+                tb_loss_channel:1 tb_loss_channel:2 \
+                $(foreach seed,$(TB_LOCK_SEEDS),tb_lock_plus:$(seed) tb_lock_minus:$(seed)) \
+                tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 \
+                tb_loop_latency:1 tb_loop_latency:4
 
 # ----------------------------------------------------------------------------
 # Simulator, at 16 symbols
 # ----------------------------------------------------------------------------
-TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3
+TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
+                tb_lock_minus:1 tb_bubbles:1 tb_manual_steps:1
 
 # ----------------------------------------------------------------------------
 # Known failures
