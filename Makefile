@@ -73,7 +73,7 @@ TB_LIST    := dv/tb/tb.f
 MODEL_C    := $(filter-out dv/model/fr_target_%.c,$(wildcard dv/model/*.c))
 MODEL_H    := $(wildcard dv/model/*.h include/*.h)
 C_INCLUDES := include dv/model
-TARGETS    := fr_target_selftest fr_target_loss fr_target_ser
+TARGETS    := fr_target_selftest fr_target_loss fr_target_ser fr_target_lock
 
 # The model is C, and Verilator would compile it as C++, so it is built here
 # with gcc and linked into the testbench as a library.
@@ -106,6 +106,16 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                 +define+FR_SYMBOLS=16 --top-module tb_dfe \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
                 $(LINT_WAIVE) -f $(DFE_UNIT_LIST)
+
+# Slip stage unit testbench, at the layout size and the size of the proof
+SLIP_UNIT_LIST := dv/unit/slip/slip_unit.f
+SLIP_UNIT_DIR   = $(BUILD)/unit_slip$(1)
+
+VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                 -Wno-fatal --x-assign unique --x-initial unique \
+                 $(2) --top-module tb_slip \
+                 -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
+                 $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
@@ -152,19 +162,28 @@ test:
 test-build:
 	@echo "builds"
 	@$(BUILD_STEP); \
-	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
+	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
+	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB); \
 	build unit_dfe $(VERILATOR_DFE) & \
+	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
+	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE unit testbench
+# DFE and slip stage unit testbenches
 test-unit:
-	@echo "unit testbench"
+	@echo "unit testbenches"
 	@$(RECORD); \
 	record unit/dfe "PASS tb_dfe" $(DFE_UNIT_DIR)/Vtb_dfe +verilator+seed+1 \
-	  +verilator+rand+reset+2
+	  +verilator+rand+reset+2; \
+	for size in 16 4; do \
+	  for seed in 1 2; do \
+	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	done
 
 # C-only target programs of the model
 test-model:
