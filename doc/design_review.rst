@@ -32,20 +32,23 @@ whose test belongs to a function that is not in this release.
      - High
      - Slip tracker and AFE keep the unwrapped phase in a two-UI window
        (-64 to 191 steps) and slip only on leaving it
-     - Not yet covered (closed-loop clock recovery)
+     - ``tb_boundary_park`` and ``tb_boundary_park_jitter`` (no slip and no
+       lost or repeated symbol at 0 ppm on the boundary)
    * - 2
      - A manual write from 127 to 0, or the takeover from manual to loop,
        moves the sampling grid with no slip event
      - Medium
      - The tracker watches the code register whatever sets it, and the loop
        loads its accumulator from the manual code
-     - Not yet covered (slip tracker)
+     - ``tb_manual_steps`` (manual steps across 127/0 both ways and takeovers
+       near the boundary, with symbol accounting)
    * - 3
      - Fixed clock-depth MLSE taps read a slip bubble as data
      - High
      - Every unit with state carried between words advances only on valid
        words
-     - Not yet covered (MLSE and slip stage)
+     - ``tb_bubbles`` and ``tb_random_cdr`` with forward-slip bubbles, bit-exact
+       against the model. The MLSE part is not yet covered
    * - 4
      - A new ``a`` or eight FFE tap writes land mid-word and split words
        between two settings
@@ -61,7 +64,8 @@ whose test belongs to a function that is not in this release.
      - High
      - The detector uses ``z``, and the first pre-cursor tap is frozen while
        the loop is closed
-     - Not yet covered (clock recovery and adaptation)
+     - Not yet covered (adaptation). The detector on ``z`` is checked by
+       ``tb_lock_plus`` and ``tb_lock_minus``
    * - 6
      - A histogram of raw ``y`` shows a closed eye on a clean link with
        ``h1`` = 0.5
@@ -91,7 +95,8 @@ whose test belongs to a function that is not in this release.
        so a symbol is lost every 39 clocks
      - High
      - None within the stated clock and ports. Listed as a miss
-     - Not yet covered (slip stage)
+     - ``tb_drift_loss`` counts the lost symbols and PRBS bursts, quoted in the
+       known-issues list
    * - 11
      - Offset add, multiply, shift, rounding and saturation in one ingress
        stage take 2.8 to 3.1 ns
@@ -105,15 +110,109 @@ whose test belongs to a function that is not in this release.
        13 to the oldest sample
      - Medium
      - The phase register is the code register and the FFE takes two stages
-     - Not yet covered (closed loop)
+     - ``tb_loop_latency`` (11 clocks to the newest samples, 12 to the held
+       ones)
    * - 13
      - Lock from a random phase at 200 ppm needs pull-in through cycle slips
      - Medium
      - Gains designed in the model, with an acquisition gear
-     - Not yet covered (closed loop)
+     - ``tb_lock_plus`` and ``tb_lock_minus`` at 128 symbols on 8 seeds, and
+       ``fr_target_lock``
    * - 14
      - In NRZ the inner level estimates never adapt, so a threshold from them
        is wrong
      - Medium
      - The NRZ threshold is the midpoint of the outer estimates
      - Not yet covered (adaptation)
+
+2 Review of the clock recovery change
+=====================================
+
+The loop of the plan did not pull in at -200 ppm in the loop simulation, so a
+rotation vote was added as a frequency detector, and the loop's formats,
+timing and registers were fixed. This change was reviewed in the same way,
+with a loop simulation of its own. The table below keeps its findings.
+
+.. list-table:: Review findings of the clock recovery change
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Takeover at 0 ppm from the reset code with ``u`` = 0: for 40 of 128
+       channel delays the acquisition moves the code below -64 and loses one
+       symbol
+     - Medium
+     - Bring-up takes ``u`` to the middle of the window (``CDR_MANUAL`` 32
+       then 64) before ``LOOP`` is set. At 16 symbols the slower pull-in still
+       loses symbols for some delays, which stands on the known-issues list
+     - ``tb_lock_plus`` and ``tb_lock_minus`` take over after ``CDR_MANUAL`` 32
+       then 64, with symbol accounting from clock 3,000
+   * - R2
+     - The vote's exit test of 3 closed words has no noise margin: no lock at
+       a slicer SER of 1.2e-2 at 128 symbols, and 2 to 5 of 8 seeds fail at
+       2.7e-3 at 16
+     - Medium
+     - ``CLOSE_WORDS`` field, new defaults from a noise sweep (``OPEN_MIN``
+       88, ``CLOSE_WORDS`` 6, ``LOCK_WORDS`` 512 at 128 symbols, 12, 11 and
+       256 at 16)
+     - ``fr_target_lock`` and ``tb_lock`` at the nominal noise. The noise
+       sweep was run in the loop simulation only
+   * - R3
+     - A code step of exactly 64 read as +64 by one rule and -64 by another
+     - Low
+     - The specification states -64, and the AFE model and the tracker follow
+       it
+     - ``tb_step_half_ui``
+   * - R4
+     - The AFE's previous code at ``rst_n`` was not specified, so its ``u``
+       could drift from the tracker's by a stale step
+     - Low
+     - The AFE restarts with ``u`` = 0 and previous code 0
+     - ``tb_cdr_reset``
+   * - R5
+     - Slip events in flight across a datapath reset or an ``AFE_LATENCY``
+       change were undefined
+     - Low
+     - Events survive a datapath reset, none applies to a word captured in
+       reset or to the first word after release, and ``AFE_LATENCY`` must
+       only change in reset
+     - ``tb_cdr_reset``
+   * - R6
+     - The edges at which ``CDR_FD``, ``CDR_LOCK``, ``CDR_ACQ`` and
+       ``AFE_LATENCY`` writes act were missing
+     - Low
+     - Each is given once in the specification (``CDR_ACQ`` from the second
+       update, the others from the next)
+     - Register tests, bit-exact against the model
+   * - R7
+     - Lowering ``LOCK_WORDS`` while locked dropped the indicator
+     - Low
+     - ``CDR_LOCKED`` uses ``OPEN_RUN >= LOCK_WORDS``
+     - Model self-test
+   * - R8
+     - The signedness of ``FD_STEP`` was not stated
+     - Low
+     - ``FD_STEP`` is unsigned and takes the sign of the vote
+     - Model self-test
+   * - R9
+     - The gain reset formulas go negative below 16 symbols
+     - Low
+     - Each is clamped at 0
+     - Register reset tests at 16 and 128 symbols
+   * - R10
+     - ``CDR_ACQ`` written while tracking brings the acquisition gains back
+     - Low
+     - ``CDR_ACQ`` should be written in manual mode, as the specification
+       says
+     - No test (a usage rule)
+   * - R11
+     - ``AFE_LATENCY`` above 2 exceeds the 12-clock budget
+     - Low
+     - The specification says that the budget assumes 2
+     - No test (the loop keeps 56 degrees of margin at 18 clocks in the loop
+       simulation)

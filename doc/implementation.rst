@@ -24,7 +24,7 @@ includes the clock tree and port buffers. No layout has been run.
 =========
 
 The table below gives the figures that ``make synth`` printed for this
-release.
+release, with the clock recovery closed.
 
 .. list-table:: Synthesis at 128 symbols, slow corner, 2409 ps
    :header-rows: 1
@@ -33,35 +33,41 @@ release.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 3,544
-     - 144
+     - 4,679
+     - 82
    * - ``fr_ingress``
-     - 62,065
-     - 342
+     - 62,025
+     - 338
    * - ``fr_ffe``
-     - 174,722
-     - 17
+     - 175,330
+     - 10
    * - ``fr_dfe``
-     - 27,092
-     - 114
+     - 40,025
+     - -112
    * - ``fr_decode``
-     - 2,059
-     - 1,635
+     - 2,053
+     - 1,411
    * - ``fr_prbs_check``
-     - 2,150
-     - 432
+     - 2,160
+     - 264
    * - ``fr_cdr``
-     - 22
-     - 1,724
+     - 22,017
+     - -63
    * - Top-level glue
-     - 545
-     - 375
+     - 373
+     - 214
    * - Total
-     - 272,199
-     - 17
+     - 308,662
+     - -112
 
-The layout estimate gave a worst slack of 16 ps, and the run took 39 s on
-four threads.
+The layout estimate gave a worst slack of 4 ps, and the run took 32 s on six
+threads. Two units fail in the register-endpoint timing and are on the
+known-issues list. In ``fr_dfe`` the compensated sample and the error of each
+symbol are formed after the late prefix levels and the carried-decision
+select, by two chained subtractions (-112 ps at ``out_err``). They were unused
+before the clock recovery read them, so synthesis had removed them. In
+``fr_cdr`` the ``FREQ`` update, whose three-input add synthesis built as a
+ripple chain, misses by 63 ps from the gear select.
 
 3 Timing fixes
 ==============

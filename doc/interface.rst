@@ -14,8 +14,11 @@ Finfoot-RX is the receive DSP of one 106.25 Gb/s PAM4 lane. It takes one word
 of ``SYMBOLS`` six-bit samples every clock from a time-interleaved ADC, trims
 and orders the samples, aligns them to words, equalizes them with an 8-tap FFE
 and a 1-tap speculative DFE, and delivers ``SYMBOLS`` decoded symbols every
-clock to the FEC. A PRBS31 checker and a set of counters watch the output. The
-block has one clock and is programmed over APB4.
+clock to the FEC. A baud-rate clock recovery loop drives the phase
+interpolator code back to the AFE, and a slip stage in the ingress absorbs the
+symbol gained or lost when the code moves the sampling grid by a whole UI. A
+PRBS31 checker and a set of counters watch the output. The block has one clock
+and is programmed over APB4.
 
 This document specifies what is seen at the ports and registers. It gives
 every number format, rounding rule, latency and ordering rule that a model of
@@ -121,7 +124,8 @@ counters are kept.
 
 - A write that sets ``DP_RESET`` and lands at edge ``E`` puts the datapath in
   reset at once. Every word in flight is dropped, and ``rx_valid`` is low from
-  edge ``E`` on.
+  edge ``E`` on. Registers still take their values at edge ``E`` itself, so
+  the loop makes its update at ``E`` and ``pi_code`` keeps the value it takes there.
 - A write that clears ``DP_RESET`` and lands at edge ``E`` releases the
   datapath. The first ADC word accepted is the one captured at edge ``E+3``
   (``RELEASE_LATENCY``). A read of ``STATUS`` that lands at edge ``E+2`` or
@@ -129,8 +133,10 @@ earlier shows ``DP_IN_RESET`` as 1, and one at ``E+3`` or later shows 0.
 
 On release every state carried from word to word starts from zero: the
 alignment buffer holds zero samples, the FFE history holds zero samples, the
-carried DFE decision and the carried decode decision are 0, and the PRBS
-checker is seeding.
+carried DFE decision, the detector history and the carried decode decision are
+0, and the PRBS checker is seeding. The clock recovery keeps ``PHASE`` (so
+``pi_code`` holds) and the slip tracker's unwrapped phase through a datapath
+reset, and clears ``FREQ``, the rotation vote and the gear count (section 6.6).
 
 4 AFE interface
 ===============
@@ -155,21 +161,38 @@ whole word. A code that appears on ``pi_code`` at edge ``c`` is used first for
 the ADC word captured at edge ``c + AFE_LATENCY``. ``AFE_LATENCY`` is 2 in the
 testbench's AFE.
 
-In this release the code comes from ``CDR_MANUAL.CODE`` (section 6.6).
+The code is the integer part of the clock recovery's phase register
+(section 6.6), set by the loop or by ``CDR_MANUAL.CODE``.
 
 4.3 Slip rule
 -------------
 
 The AFE and the block agree on when a change of code moves the sampling grid
-by a whole UI. Both unwrap successive codes by the short-way difference (a
-step of more than 64 codes is taken as a step of the other sign through the
-127/0 boundary) into an unwrapped phase ``u``, which is kept in the window
-``-64 <= u < 192``. When ``u`` reaches 192 it is reduced by 128 and the
-sampling instant falls back by one UI (a forward slip). When ``u`` falls below
--64 it is increased by 128 and the instant jumps forward by one UI (a backward
-slip). Dither around the 127/0 boundary therefore moves no symbol. The slip
-stage that acts on these events is not in this release (section 10), so tests
-of this release keep the code changes inside the window.
+by a whole UI. Let ``code(c)`` be the value on ``pi_code`` after edge ``c``.
+At every edge both take the short-way step
+``step = ((code(c) - code(c-1) + 64) mod 128) - 64`` (-64 to 63) and add it to
+an unwrapped phase ``u``, which is kept in the window ``-64 <= u < 192``.
+
+- When ``u`` reaches 192 it is reduced by 128, and the sampling instant falls
+  back by one UI (a forward slip). Slot 0 of the first word sampled with
+  ``code(c)`` samples the same symbol as the last slot of the word before it.
+- When ``u`` falls below -64 it is increased by 128, and the instant jumps
+  forward by one UI (a backward slip). One transmitted symbol falls between two
+  samples and is never sampled.
+
+A step of exactly 64 codes counts as -64. Dither around the 127/0 boundary
+therefore moves no symbol. ``rst_n`` sets ``u`` to 0 in the block, and the AFE
+restarts with ``u`` at 0 and its previous code at 0 on the same reset, so that
+``u`` and the code stay equal modulo 128. A datapath reset keeps ``u``.
+
+A slip raised at edge ``c`` applies to the ADC word captured at edge
+``c + AFE_LATENCY``, the first word sampled with ``code(c)``. The block's
+``AFE_LATENCY`` register must equal the AFE's latency and must only be changed
+while the datapath is in reset. The loop budget of section 9 assumes an
+``AFE_LATENCY`` of 2, and each further clock of latency costs the loop phase
+margin. No slip applies to a word captured while
+the datapath is in reset or to the first word accepted after a release, which
+has no accepted word before it.
 
 5 Number formats
 ================
@@ -258,7 +281,17 @@ Alignment. The ingress keeps a buffer of held samples. After release it holds
 reset (a write at another time takes effect at the next release). Each
 accepted ADC word appends its ``S`` ordered samples, and the ingress emits the
 oldest ``S`` as one aligned word, so the buffer keeps ``A`` samples. ``ALIGN``
-is taken as it stands after edge ``E+2`` of a release that lands at ``E``. Aligned
+is taken as it stands after edge ``E+2`` of a release that lands at ``E``.
+
+Slips. A forward slip on an ADC word discards time slot 0 of the ordered word
+and appends the other ``S-1`` samples. When the buffer then holds fewer than
+``S`` samples (the fill was 0), no aligned word leaves for that ADC word, its
+clock carries ``rx_valid`` low at ``t+6``, and the fill becomes ``S-1``.
+Otherwise a word leaves as usual and the fill drops by one. A backward slip
+changes nothing in the buffer. In general the aligned words are the ordered
+samples with every forward-slip slot 0 removed, cut into words of ``S`` after
+the ``A`` zero samples held at release, so the formula above holds until the
+first forward slip. Aligned
 word ``n`` is completed by ADC word ``n`` and holds
 
 ``a[S*n + i] = s[S*n + i - A]``, ``i = 0 .. S-1``, with ``s[m] = 0`` for
@@ -323,22 +356,128 @@ The transmitter that these steps undo maps each bit pair ``{b1, b0}`` to a
 value ``g`` (Gray: 00 to 0, 01 to 1, 11 to 2, 10 to 3) and precodes it as
 ``d_n = (g_n - d_(n-1)) mod 4``.
 
-6.6 Phase code
---------------
+6.6 Clock recovery
+------------------
 
-In this release ``pi_code`` is loaded from ``CDR_MANUAL.CODE`` at every edge
-at which an ADC word can be accepted, so a write landing at edge ``E`` shows
-on ``pi_code`` after edge ``E+1``. While the datapath is in reset the code
-holds.
+Detector. A Mueller-Muller detector works on each valid word with
+``m(d) = 2d - 3`` (-3, -1, +1, +3):
+
+``t_i = z_i * m(d_(i-1)) - z_(i-1) * m(d_i)``, ``T = sum of t_i``,
+
+where ``z`` and ``d`` are the DFE outputs of section 6.4 and
+``(z_(-1), d_(-1))`` are the last ``z`` and ``d`` of the previous valid word
+(0 after release). ``T`` is exact (``|T| <= 1536*S``, ``12 + log2(S)`` bits).
+``N_open`` counts the symbols with ``-12 < e_i < 12``. ``T > 0`` means that
+the sampling is early, so the loop raises the code, which samples later. The
+loop update at edge ``t+9`` uses ``T``, ``N_open`` and the valid bit ``v`` of
+the word whose newest ADC word was captured at edge ``t`` (``LOOP_LATENCY``).
+
+Loop filter. ``PHASE`` is a 16-bit register with 9 fraction bits in codes, and
+``pi_code`` is ``PHASE[15:9]`` with no further flop. ``FREQ`` is a 20-bit two's
+complement register with 16 fraction bits in codes per clock (one code a clock
+is 61.0 ppm), saturating at -2^19 and 2^19-1. At every edge at which the
+datapath is out of reset and ``CDR_CTRL.LOOP`` is 1, with arithmetic shifts,
+sign-extended terms and ``FREQ`` as it stood before the edge,
+
+``PHASE' = (PHASE + (v ? T >>> KP : 0) + (FREQ >>> 7)) mod 2^16``,
+
+``FREQ' = sat20(FREQ + (v ? T >>> KI : 0) + vote * FD_STEP)``,
+
+where the second sum is formed at 22 bits before it saturates. ``FD_STEP`` is
+unsigned and is added with the sign of the vote.
+
+Manual mode and takeover. While ``LOOP`` is 0, at every edge at which the
+datapath is out of reset, ``PHASE`` takes ``{CDR_MANUAL.CODE, 9'b0}``,
+``FREQ`` takes 0, and the vote state and the gear count are cleared. The loop
+therefore takes over from the manual code with ``FREQ`` 0. A write to
+``CDR_MANUAL``, ``CDR_CTRL``, ``CDR_FD`` or ``CDR_LOCK`` that lands at edge
+``E`` acts in the update at edge ``E+1``, so a manual code shows on
+``pi_code`` after edge ``E+1``.
+
+Acquisition gear. A gear count of loop updates since takeover (cleared in
+manual mode and by a datapath reset, saturating) selects ``KP_ACQ`` and
+``KI_ACQ`` instead of ``KP`` and ``KI`` while it is below ``CDR_ACQ.CLOCKS``.
+The gear of an update is decided one edge ahead from ``CLOCKS`` as it stood
+then, so a ``CDR_ACQ`` write that lands at edge ``E`` acts from the update at
+``E+2``. ``CLOCKS`` of 0 turns the gear off. ``CDR_ACQ`` should be written in
+manual mode, because a value above the gear count written while the loop
+tracks brings the acquisition gains back.
+
+Rotation vote. A frequency detector votes on the direction of the phase
+rotation from the sign of ``T`` as the phase enters and then leaves the open
+eye. It acts on valid words reaching the loop, with ``open`` as
+``N_open >= OPEN_MIN`` and ``neg`` as ``T < 0``. Its state is ``INSIDE``,
+``ENTRY_NEG``, ``EXIT_NEG``, ``OPEN_RUN`` (10 bits) and ``CLOSED_RUN`` (4
+bits), all 0 after a reset and in manual mode. ``CDR_FD.CLOSE_WORDS`` sets the
+number of closed words in a row that end a passage through the eye (a written
+0 acts as 1). The following table
+gives its transitions.
+
+.. list-table:: Rotation vote
+   :header-rows: 1
+
+   * - State
+     - Word
+     - Action
+   * - ``INSIDE`` = 0
+     - open
+     - ``INSIDE`` = 1, ``ENTRY_NEG`` = neg, ``OPEN_RUN`` = 1, ``CLOSED_RUN`` = 0
+   * - ``INSIDE`` = 0
+     - closed
+     - None
+   * - ``INSIDE`` = 1
+     - open
+     - ``CLOSED_RUN`` = 0, ``OPEN_RUN`` = min(``OPEN_RUN`` + 1, ``LOCK_WORDS``)
+   * - ``INSIDE`` = 1
+     - closed
+     - ``EXIT_NEG`` = neg on the first closed word of a run, then
+       ``CLOSED_RUN`` + 1. The ``CLOSE_WORDS``-th closed word in a row fires
+       the vote and clears ``INSIDE``, ``OPEN_RUN`` and ``CLOSED_RUN``
+
+A firing with ``OPEN_RUN < LOCK_WORDS`` gives ``vote`` = +1 when ``ENTRY_NEG``
+is 1 and ``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and ``EXIT_NEG`` is
+1. Every other edge has ``vote`` = 0. The vote enters the ``FREQ`` update of the
+same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
+with the current ``LOCK_WORDS``, so a lower ``LOCK_WORDS`` written while locked
+keeps the bit.
+
+Bring-up. The loop should take over from an unwrapped phase near the middle
+of the slip window, because acquisition can move the code by up to about 100
+steps before it settles. After ``rst_n`` (``u`` = 0), writing ``CDR_MANUAL``
+with 32 and then 64 moves ``u`` to 64 without a slip.
+
+Resets. ``rst_n`` clears every register of the loop. A datapath reset holds
+``PHASE`` and clears ``FREQ``, the vote state, the gear count and the detector
+history.
+
+The first pre-cursor FFE tap (tap ``p-1``) is not adapted while ``LOOP`` is 1,
+because the loop and that tap would chase the same zero crossing. The
+adaptation unit is not in this release.
+
+Loop design. The default gains follow from a loop simulation with 12 clocks of
+delay. At 128 symbols, ``KP`` = 4 and ``KI`` = 5 give a crossover of about
+1.7 MHz with 64 degrees of phase margin and 14.5 dB of gain margin at the
+measured detector gain of about 207 per code. The phase path alone holds about
+0.4 code a clock, far less than the 3.3 codes a clock of 200 ppm, so
+acquisition must pass through cycle slips. A Mueller-Muller loop alone did not
+pull in at -200 ppm, because the detector's mean over a whole UI is biased and
+the 12 clocks of delay turn the averaged pull-in force, so the rotation vote
+supplies the frequency direction. At 16 symbols the sum covers an eighth of the
+symbols, so ``KP`` and ``KI`` reset 3 lower. The reset values of ``OPEN_MIN``,
+``CLOSE_WORDS`` and ``LOCK_WORDS`` come from a noise sweep up to a slicer
+symbol error rate of about 1e-2 at 128 symbols and 3e-3 at 16, which the
+first choice (3 ``SYMBOLS``/4, 3 closed words, 256) failed.
 
 6.7 Output
 ----------
 
 The aligned word completed by the ADC word captured at edge ``t`` is on
 ``rx_data`` with ``rx_valid`` high from edge ``t+6`` (``RX_LATENCY``) until the
-next edge. In this release every accepted ADC word gives one output word, so
-``rx_valid`` stays high from ``RELEASE_LATENCY + RX_LATENCY`` edges after the
-release on. ``rx_data`` is not specified while ``rx_valid`` is low.
+next edge. Every accepted ADC word gives one output word, except a forward
+slip with the fill at 0, whose clock has ``rx_valid`` low. Every unit that
+carries state from word to word advances only on valid words, so a clock with
+``rx_valid`` low is a held clock. ``rx_data`` is not specified while
+``rx_valid`` is low.
 
 7 PRBS checker and counters
 ===========================
@@ -375,7 +514,9 @@ once.
 
 The counters count words on ``rx_data`` and saturate at their maximum. The
 count of a word with edge ``r`` lands in the counter at edge ``r+4``
-(``COUNT_LATENCY``). Software reads snapshots.
+(``COUNT_LATENCY``). A slip, or a clock with ``rx_valid`` low, of the ADC word
+captured at edge ``t`` lands at edge ``t+10``, where its word would have
+landed. Software reads snapshots.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -398,6 +539,15 @@ count of a word with edge ``r`` lands in the counter at edge ``r+4``
    * - ``CNT_PRBS_RESEED``
      - 32
      - PRBS reseeds
+   * - ``CNT_SLIP_FWD``
+     - 32
+     - Forward slips
+   * - ``CNT_SLIP_BWD``
+     - 32
+     - Backward slips, each a transmitted symbol never sampled
+   * - ``CNT_DROPPED``
+     - 32
+     - Clocks with ``rx_valid`` low because of a forward slip
 
 A ``CNT_CTRL.SNAPSHOT`` landing at edge ``E`` copies every counter, as it stood
 before edge ``E``, into the readable registers at that one edge. The snapshot
@@ -423,7 +573,8 @@ has no effect, in these cases:
 - a write to a read-only register,
 - a write to ``ORDER`` whose merged value is not a permutation of the groups
   (a field of ``GROUPS`` or more, or two equal fields),
-- a write to ``ALIGN`` whose merged value is ``SYMBOLS`` or more.
+- a write to ``ALIGN`` whose merged value is ``SYMBOLS`` or more,
+- a write to ``AFE_LATENCY`` whose merged field is 0 or more than 8.
 
 Command bits (``APPLY``, ``RESEED``, ``SNAPSHOT``, ``CLEAR``) act when written
 with 1 under their byte strobe and read 0.
@@ -463,7 +614,7 @@ the same names.
      - ``STATUS``
      - RO
      - 0x00000001
-     - [0] ``DP_IN_RESET``, [1] ``PRBS_LOCKED``
+     - [0] ``DP_IN_RESET``, [1] ``PRBS_LOCKED``, [2] ``CDR_LOCKED``
    * - 0x010
      - ``MODE``
      - shadow
@@ -520,6 +671,23 @@ the same names.
      - RW
      - 0x00000000
      - [6:0] ``CODE``
+   * - 0x064
+     - ``CDR_CTRL``
+     - RW
+     - build
+     - [0] ``LOOP``, [7:4] ``KP``, [11:8] ``KI``, [15:12] ``KP_ACQ``,
+       [19:16] ``KI_ACQ``
+   * - 0x068
+     - ``CDR_FD``
+     - RW
+     - build
+     - [15:0] ``FD_STEP`` (0 turns the vote off), [23:16] ``OPEN_MIN``,
+       [27:24] ``CLOSE_WORDS``
+   * - 0x06C
+     - ``CDR_LOCK``
+     - RW
+     - build
+     - [9:0] ``LOCK_WORDS``
    * - 0x070
      - ``PRBS_CTRL``
      - RW
@@ -561,6 +729,51 @@ the same names.
      - RO
      - 0
      - Snapshot
+   * - 0x09C
+     - ``CNT_SLIP_FWD``
+     - RO
+     - 0
+     - Snapshot
+   * - 0x0A0
+     - ``CNT_SLIP_BWD``
+     - RO
+     - 0
+     - Snapshot
+   * - 0x0A4
+     - ``CNT_DROPPED``
+     - RO
+     - 0
+     - Snapshot
+   * - 0x0B0
+     - ``CDR_ACQ``
+     - RW
+     - 0x00000000
+     - [15:0] ``CLOCKS``, the gear length in loop updates
+   * - 0x0B4
+     - ``AFE_LATENCY``
+     - RW
+     - 0x00000002
+     - [3:0] latency of the AFE, 1 to 8
+   * - 0x0C0
+     - ``CDR_PHASE``
+     - RO
+     - 0
+     - [15:0] ``PHASE``, live
+   * - 0x0C4
+     - ``CDR_FREQ``
+     - RO
+     - 0
+     - [19:0] ``FREQ``, sign-extended to 32 bits, live
+
+The clock recovery resets to ``LOOP`` = 0, ``KP`` = log2(``SYMBOLS``) - 3,
+``KI`` = log2(``SYMBOLS``) - 2, ``KP_ACQ`` = ``KP`` - 1, ``KI_ACQ`` = ``KI`` - 1,
+each clamped at 0 (0x00043540 at 128 symbols and 0x00010210 at 16) and ``FD_STEP`` = 0x8000
+(half a code a clock). From 32 symbols up ``OPEN_MIN`` resets to
+11 ``SYMBOLS``/16, ``CLOSE_WORDS`` to 6 and ``LOCK_WORDS`` to 512 (``CDR_FD``
+0x06588000 and ``CDR_LOCK`` 0x00000200 at 128 symbols). Below 32 symbols
+``OPEN_MIN`` resets to 3 ``SYMBOLS``/4, ``CLOSE_WORDS`` to 11 and ``LOCK_WORDS``
+to 256 (0x0B0C8000 and 0x00000100 at 16). Narrow words give noisier votes,
+which the longer exit run absorbs.
 
 ``PRBS_CTRL`` resets to ``BAD_WORDS`` = 4 and ``WORD_ERRORS`` = ``SYMBOLS/2``
 (0x00040040 at 128 symbols), so a checker that seeded from a corrupted word
@@ -585,6 +798,11 @@ The outcome is fixed wherever two requests meet on one register or resource.
 - ``SNAPSHOT`` and ``CLEAR`` in one write lose no count (section 7.2).
 - A read of a snapshot register returns the last snapshot, however many words
   have been counted since.
+- A clock recovery setting written while the loop runs acts from the next
+  update (``CDR_ACQ`` from the second), and ``AFE_LATENCY`` must only change
+  while the datapath is in reset.
+- ``CDR_PHASE``, ``CDR_FREQ`` and ``STATUS`` are live and read as they stood
+  before the edge at which the read lands, like every register.
 - A read returns the register value as it stood before the edge at which the
   read lands.
 
@@ -617,6 +835,16 @@ The latencies below are in rising edges of ``clk``.
    * - ``pi_code`` to the first ADC word sampled with it (AFE)
      - 2
      - ``AFE_LATENCY``
+   * - ADC word captured to the loop update that uses it
+     - 9
+     - ``LOOP_LATENCY``
+   * - Code register through the AFE and back, to the newest samples of a word
+     - 11
+     -
+   * - Code register through the AFE and back, to samples held one clock in the
+       alignment buffer
+     - 12
+     -
 
 10 Not in this release
 ======================
@@ -624,9 +852,6 @@ The latencies below are in rising edges of ``clk``.
 The following functions of the plan are not built yet. Their register
 addresses answer ``pslverr`` like any unmapped address.
 
-- Closed-loop clock recovery with a Mueller-Muller detector on ``z``, the slip
-  tracker on ``pi_code`` and the slip stage in the ingress (forward slips drop
-  a duplicate sample and valid for one clock, backward slips are counted).
 - The MLSE (``MODE.MLSE``), a 4-state Viterbi on the residual channel
   ``1 + aD`` in sliding blocks of 16 symbols, and the detector select with
   equal latency in both modes.
