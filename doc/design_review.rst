@@ -101,8 +101,9 @@ whose test belongs to a function that is not in this release.
      - Offset add, multiply, shift, rounding and saturation in one ingress
        stage take 2.8 to 3.1 ns
      - Medium
-     - Side registers hold the effective gains and constants, so the stage is
-       one multiply-add
+     - Side registers hold the effective gains and constants, and the capture
+       stage reduces the products to a carry-save pair, with the final add
+       and the saturation in the alignment stage
      - ``make synth``, worst slack of ``fr_ingress`` (section 2 of
        ``doc/implementation.rst``)
    * - 12
@@ -115,7 +116,8 @@ whose test belongs to a function that is not in this release.
    * - 13
      - Lock from a random phase at 200 ppm needs pull-in through cycle slips
      - Medium
-     - Gains designed in the model, with an acquisition gear
+     - Gains from the loop simulation and a rotation vote (section 2). The
+       acquisition gear is built but off by default
      - ``tb_lock_plus`` and ``tb_lock_minus`` at 128 symbols on 8 seeds, and
        ``fr_target_lock``
    * - 14
@@ -160,8 +162,8 @@ with a loop simulation of its own. The table below keeps its findings.
      - ``CLOSE_WORDS`` field, new defaults from a noise sweep (``OPEN_MIN``
        88, ``CLOSE_WORDS`` 6, ``LOCK_WORDS`` 512 at 128 symbols, 12, 11 and
        256 at 16)
-     - ``fr_target_lock`` and ``tb_lock`` at the nominal noise. The noise
-       sweep was run in the loop simulation only
+     - ``fr_target_lock``, ``tb_lock_plus`` and ``tb_lock_minus`` at the
+       nominal noise. The noise sweep was run in the loop simulation only
    * - R3
      - A code step of exactly 64 read as +64 by one rule and -64 by another
      - Low
@@ -181,29 +183,33 @@ with a loop simulation of its own. The table below keeps its findings.
      - Events survive a datapath reset, none applies to a word captured in
        reset or to the first word after release, and ``AFE_LATENCY`` must
        only change in reset
-     - ``tb_cdr_reset``
+     - ``tb_manual_steps`` (seed 2, a slip raised before a release) and
+       ``tb_cdr_reset``
    * - R6
      - The edges at which ``CDR_FD``, ``CDR_LOCK``, ``CDR_ACQ`` and
        ``AFE_LATENCY`` writes act were missing
      - Low
-     - Each is given once in the specification (``CDR_ACQ`` from the second
-       update, the others from the next)
-     - Register tests, bit-exact against the model
+     - Each is given in the specification (``CDR_ACQ`` from the second
+       update, ``CDR_FD`` and ``CDR_LOCK`` from the next, ``AFE_LATENCY``
+       only in reset)
+     - ``tb_cdr_registers`` and ``tb_cdr_acq_write``, bit-exact against the
+       model
    * - R7
      - Lowering ``LOCK_WORDS`` while locked dropped the indicator
      - Low
      - ``CDR_LOCKED`` uses ``OPEN_RUN >= LOCK_WORDS``
-     - Model self-test
+     - ``tb_cdr_registers`` (random ``CDR_LOCK`` writes under traffic,
+       bit-exact against the model)
    * - R8
      - The signedness of ``FD_STEP`` was not stated
      - Low
      - ``FD_STEP`` is unsigned and takes the sign of the vote
-     - Model self-test
+     - ``fr_target_selftest`` and ``tb_lock_minus``
    * - R9
      - The gain reset formulas go negative below 16 symbols
      - Low
      - Each is clamped at 0
-     - Register reset tests at 16 and 128 symbols
+     - No test (the clamp acts only below the 16-symbol build)
    * - R10
      - ``CDR_ACQ`` written while tracking brings the acquisition gains back
      - Low

@@ -87,5 +87,5 @@ the RTL with no change of latency.
   digits, stage 1 registers two half sums, and the cursor selection, the final
   prefix add, the rounding and the saturation form stage 2.
 
-The FFE margin of 17 ps is thin, and the figures of a unit move by tens of
+The FFE margin of 10 ps is thin, and the figures of a unit move by tens of
 picoseconds between runs as the rest of the design changes.

@@ -20,11 +20,9 @@ symbol gained or lost when the code moves the sampling grid by a whole UI. A
 PRBS31 checker and a set of counters watch the output. The block has one clock
 and is programmed over APB4.
 
-This document specifies what is seen at the ports and registers. It gives
-every number format, rounding rule, latency and ordering rule that a model of
-the block needs, and it is the reference from which the C model and the
-testbench are written. Section 10 lists the functions of the plan that are not
-in this release.
+The ports, registers, number formats, latencies and ordering rules below are
+those that a model of the block needs, and the C model and the testbench are
+written from them.
 
 The block is built at two sizes from the same source.
 
@@ -129,7 +127,7 @@ counters are kept.
 - A write that clears ``DP_RESET`` and lands at edge ``E`` releases the
   datapath. The first ADC word accepted is the one captured at edge ``E+3``
   (``RELEASE_LATENCY``). A read of ``STATUS`` that lands at edge ``E+2`` or
-earlier shows ``DP_IN_RESET`` as 1, and one at ``E+3`` or later shows 0.
+  earlier shows ``DP_IN_RESET`` as 1, and one at ``E+3`` or later shows 0.
 
 On release every state carried from word to word starts from zero: the
 alignment buffer holds zero samples, the FFE history holds zero samples, the
@@ -158,8 +156,8 @@ Samples are 6-bit two's complement.
 
 ``pi_code`` is a 7-bit code with 128 steps per UI. The AFE applies a code to a
 whole word. A code that appears on ``pi_code`` at edge ``c`` is used first for
-the ADC word captured at edge ``c + AFE_LATENCY``. ``AFE_LATENCY`` is 2 in the
-testbench's AFE.
+the ADC word captured at edge ``c + AFE_LATENCY``. The ``AFE_LATENCY`` register
+resets to 2, which the loop budget assumes.
 
 The code is the integer part of the clock recovery's phase register
 (section 6.6), set by the loop or by ``CDR_MANUAL.CODE``.
@@ -335,7 +333,8 @@ the error
 ``z_i = y_i - c(d_(i-1))``, ``e_i = z_i - L(d_i)``,
 
 which the clock recovery, the adaptation and the histogram will use. Thresholds
-need not be ordered, the count above defines the decision for any values.
+need not be ordered, because the count above defines the decision for any
+values.
 
 6.5 Decode
 ----------
@@ -516,7 +515,7 @@ The counters count words on ``rx_data`` and saturate at their maximum. The
 count of a word with edge ``r`` lands in the counter at edge ``r+4``
 (``COUNT_LATENCY``). A slip, or a clock with ``rx_valid`` low, of the ADC word
 captured at edge ``t`` lands at edge ``t+10``, where its word would have
-landed. Software reads snapshots.
+landed. Software reads snapshots. The counters are listed in the following table.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -849,8 +848,9 @@ The latencies below are in rising edges of ``clk``.
 10 Not in this release
 ======================
 
-The following functions of the plan are not built yet. Their register
-addresses answer ``pslverr`` like any unmapped address.
+The following functions are not built yet. ``MODE.MLSE`` is reserved and
+reads 0, and the histogram range answers ``pslverr`` like any unmapped
+address.
 
 - The MLSE (``MODE.MLSE``), a 4-state Viterbi on the residual channel
   ``1 + aD`` in sliding blocks of 16 symbols, and the detector select with

@@ -16,8 +16,8 @@ symbol against a fixed-point C model.
                  | slip stage     ^     carried decision         PRBS31 checker   |
                  |    ^           |       | z, d, e                   |           |
                  |    | slips     |       v                           v           |
- pi_code <-------| CDR: slip tracker <-- Mueller-Muller, PI loop,  counters       |
- 7 bit           |      rotation vote, lock, gear, manual mode                    |
+ pi_code <-------| CDR: slip tracker <-- Mueller-Muller,           counters       |
+ 7 bit           |      loop filter, rotation vote, lock, gear, manual mode    |
  apb_req/rsp <-->| REGS: shadow, CTRL.APPLY, one configuration struct ------------>|
                  +---------------------------------------------------------------+
 ```
@@ -28,7 +28,7 @@ The features below are built and tested in this release.
 
 | Unit | Function |
 |---|---|
-| Ingress | Per-sub-ADC offset and gain trim with a global AGC gain as one multiply-add stage, programmable interleave order, word alignment by barrel rotation |
+| Ingress | Per-sub-ADC offset and gain trim with a global AGC gain from side-register constants, programmable interleave order, word alignment by barrel rotation |
 | FFE | 128 parallel 8-tap filters, 8-bit signed taps, programmable cursor (0 to 7) and output shift, round half up, explicit 8-bit saturation with a count |
 | DFE | Four speculative decisions a symbol, two-stage Sklansky prefix of 4-to-4 maps with the carried decision of the previous word, PAM4 and NRZ |
 | Decode | 1/(1+D) mod 4 precoding decode (mod 2 in NRZ) and Gray decode, each selectable |
@@ -53,7 +53,7 @@ make lint test elab
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt` |
-| `test` | DFE unit testbench, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator and a set in the simulator |
+| `test` | DFE and slip stage unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator and a set in the simulator |
 | `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `formal` | The DFE resolver and slip stage proofs at 4 symbols (outside CI) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report (outside CI) |
@@ -101,7 +101,7 @@ missed target and every known weakness, one line each.
 | MLSE and the detector select | Not built | `MODE.MLSE` is reserved and reads 0 |
 | Sign-sign LMS adaptation | Not built | The AGC gain, taps, `h1` and thresholds come from the registers |
 | Per-level eye histogram | Not built | Its address range answers `PSLVERR` |
-| `coverage`, `mutants` and `pnr` targets | Not built | They follow once every unit runs at the top level |
+| `coverage`, `mutants` and `pnr` targets | Not built | They follow once every unit runs at the top level. `make pnr` is planned at 16 symbols from the same configuration and constraints as `make synth` |
 | Unit checks of ingress trim, FFE, decoder, PRBS checker, clock recovery and registers | Weakness | These units are checked by the top-level tests against the model. Only the DFE resolver and the slip stage have testbenches of their own in the project |
 | DFE proof | Weakness | The proof covers `fr_dfe_resolver` alone, and the rest of `fr_dfe` is checked in simulation |
 | Model self-test | Weakness | `fr_target_selftest` checks the model against its own reading of the specification. The model is checked against the RTL by the top-level tests |
