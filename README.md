@@ -17,7 +17,7 @@ symbol against a fixed-point C model.
                  |    ^           |       | z, d, e                   |           |
                  |    | slips     |       v                           v           |
  pi_code <-------| CDR: slip tracker <-- Mueller-Muller,           counters       |
- 7 bit           |      loop filter, rotation vote, lock, gear, manual mode    |
+ 7 bit           |      loop filter, rotation vote, lock, gear, manual mode       |
  apb_req/rsp <-->| REGS: shadow, CTRL.APPLY, one configuration struct ------------>|
                  +---------------------------------------------------------------+
 ```
