@@ -80,12 +80,32 @@ module fr_dfe
   end
 
   // --------------------------------------------------------------------------
+  // Speculative compensated samples and errors
+  // --------------------------------------------------------------------------
+  // Both are formed for each previous decision and registered, so only a
+  // 4-to-1 select follows the carried decision. Formed in stage 2 instead, the
+  // subtractions are moved behind the select by synthesis.
+  zsample_t z_option  [SYMBOLS][STATES];
+  err_t     err_option[SYMBOLS][STATES];
+
+  always_comb begin
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      for (int state = 0; state < STATES; state++) begin
+        z_option[symbol][state] = zsample_t'($signed(in_data[symbol])) -
+            zsample_t'(post_cursor[state]);
+        err_option[symbol][state] = err_t'($signed(in_data[symbol])) - err_t'(post_cursor[state]) -
+            err_t'(level_of(symbol_map[symbol][state]));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Stage 1 registers
   // --------------------------------------------------------------------------
-  logic         stage_valid;
-  sample_word_t stage_data;
-  threshold_t   stage_post_cursor[STATES];
-  fr_dp_cfg_t   stage_cfg;
+  logic       stage_valid;
+  zsample_t   stage_z_option  [SYMBOLS][STATES];
+  err_t       stage_err_option[SYMBOLS][STATES];
+  fr_dp_cfg_t stage_cfg;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,9 +116,9 @@ module fr_dfe
   end
 
   always_ff @(posedge clk) begin
-    stage_data        <= in_data;
-    stage_post_cursor <= post_cursor;
-    stage_cfg         <= in_cfg;
+    stage_z_option   <= z_option;
+    stage_err_option <= err_option;
+    stage_cfg        <= in_cfg;
   end
 
   // --------------------------------------------------------------------------
@@ -125,20 +145,17 @@ module fr_dfe
   end
 
   // --------------------------------------------------------------------------
-  // Compensated sample and error
+  // Select by previous decision
   // --------------------------------------------------------------------------
   z_word_t   z;
   err_word_t err;
 
   always_comb begin
-    decision_t  previous;
-    threshold_t compensation;
+    decision_t previous;
     for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
-      previous = (symbol == 0) ? carry : decision[symbol-1];
-      compensation = stage_post_cursor[previous];
-      z[symbol] = zsample_t'($signed(stage_data[symbol])) - zsample_t'(compensation);
-      err[symbol] = err_t'($signed(stage_data[symbol])) - err_t'(compensation) -
-          err_t'(level_of(decision[symbol]));
+      previous    = (symbol == 0) ? carry : decision[symbol-1];
+      z[symbol]   = stage_z_option[symbol][previous];
+      err[symbol] = stage_err_option[symbol][previous];
     end
   end
 
