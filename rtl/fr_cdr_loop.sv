@@ -155,8 +155,10 @@ module fr_cdr_loop
   logic signed [DETECT_W-1:0] shifted_ki;
   logic signed [DETECT_W-1:0] shifted_ki_acq;
   phase_step_t                proportional;
-  logic signed [DETECT_W-1:0] integral;
-  freq_sum_t                  vote_step;
+  freq_sum_t                  integral_track;
+  freq_sum_t                  integral_acquire;
+  freq_sum_t                  vote_bits;
+  logic                       vote_carry;
 
   // Both gears are shifted and the gear picks afterwards, which keeps the
   // counter compare out of series with the shifters. The shifts stand alone
@@ -169,44 +171,94 @@ module fr_cdr_loop
 
   always_comb begin
     proportional = '0;
-    integral     = '0;
     if (detect_valid) begin
       proportional = gear_acquire ? shifted_kp_acq : shifted_kp;
-      integral     = gear_acquire ? shifted_ki_acq : shifted_ki;
     end
   end
 
+  assign integral_track   = detect_valid ? freq_sum_t'(shifted_ki) : '0;
+  assign integral_acquire = detect_valid ? freq_sum_t'(shifted_ki_acq) : '0;
+
+  // A down vote adds the complement of FD_STEP and a carry into bit 0, so no
+  // negation sits ahead of the FREQ adder.
   always_comb begin
-    vote_step = '0;
+    vote_bits = '0;
     if (vote_up) begin
-      vote_step = freq_sum_t'(fd_step);
+      vote_bits = freq_sum_t'(fd_step);
     end else if (vote_down) begin
-      vote_step = -freq_sum_t'(fd_step);
+      vote_bits = ~freq_sum_t'(fd_step);
     end
   end
+
+  assign vote_carry = vote_down;
 
   // --------------------------------------------------------------------------
   // Phase and frequency
   // --------------------------------------------------------------------------
+  // The FREQ sum is formed once for each gear, each as a carry-save step and a
+  // parallel-prefix add, and the gear picks between the saturated results. The
+  // adder is written out because synthesis otherwise builds a ripple chain.
+  function automatic freq_sum_t prefix_add(input freq_sum_t first, input freq_sum_t second);
+    freq_sum_t half_sum;
+    freq_sum_t generate_bits;
+    freq_sum_t propagate_bits;
+    half_sum       = first ^ second;
+    generate_bits  = first & second;
+    propagate_bits = half_sum;
+    for (int distance = 1; distance < FREQ_SUM_W; distance *= 2) begin
+      freq_sum_t generate_next;
+      freq_sum_t propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = distance; bit_index < FREQ_SUM_W; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
+        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    prefix_add = half_sum ^ (generate_bits << 1);
+  endfunction
+
+  // The carry out of the top bit is dropped, because every sum fits 22 bits
+  function automatic freq_sum_t add_three(input freq_sum_t first, input freq_sum_t second,
+                                          input freq_sum_t third, input logic carry_in);
+    freq_sum_t sum_bits;
+    logic [FREQ_SUM_W-2:0] majority;
+    sum_bits  = first ^ second ^ third;
+    majority  = (FREQ_SUM_W - 1)'((first & second) | (first & third) | (second & third));
+    add_three = prefix_add(sum_bits, {majority, carry_in});
+  endfunction
+
+  // In range when the two guard bits equal the sign of the 20-bit result
+  function automatic logic [FREQ_W-1:0] saturate(input freq_sum_t sum);
+    logic [FREQ_SUM_W-FREQ_W:0] upper;
+    upper = sum[FREQ_SUM_W-1:FREQ_W-1];
+    if (upper == '0 || upper == '1) begin
+      saturate = sum[FREQ_W-1:0];
+    end else if (sum[FREQ_SUM_W-1]) begin
+      saturate = FREQ_W'(FREQ_MIN);
+    end else begin
+      saturate = FREQ_W'(FREQ_MAX);
+    end
+  endfunction
+
   logic signed [ FREQ_W-1:0] freq_signed;
+  freq_sum_t                 freq_wide;
   logic        [PHASE_W-1:0] phase_next;
-  freq_sum_t                 freq_sum;
+  logic        [ FREQ_W-1:0] freq_track;
+  logic        [ FREQ_W-1:0] freq_acquire;
   logic        [ FREQ_W-1:0] freq_next;
 
   assign freq_signed = $signed(freq);
+  assign freq_wide = freq_sum_t'(freq_signed);
   assign phase_next = phase + PHASE_W'(proportional) +
       PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE));
-  assign freq_sum = freq_sum_t'(freq_signed) + freq_sum_t'(integral) + vote_step;
 
-  always_comb begin
-    if (freq_sum > FREQ_MAX) begin
-      freq_next = FREQ_W'(FREQ_MAX);
-    end else if (freq_sum < FREQ_MIN) begin
-      freq_next = FREQ_W'(FREQ_MIN);
-    end else begin
-      freq_next = FREQ_W'(freq_sum);
-    end
-  end
+  assign freq_track = saturate(add_three(freq_wide, integral_track, vote_bits, vote_carry));
+  assign freq_acquire = saturate(add_three(freq_wide, integral_acquire, vote_bits, vote_carry));
+  assign freq_next = gear_acquire ? freq_acquire : freq_track;
 
   // PHASE takes the system reset only and holds through a datapath reset, so
   // dp_rst_n acts here as a load enable.
@@ -278,6 +330,38 @@ module fr_cdr_loop
   ) |-> open_run <= $past(
       lock_words
   ));
+
+  // The carry-save sums equal the plain sum, saturated
+  freq_sum_t              reference_integral;
+  freq_sum_t              reference_vote;
+  freq_sum_t              reference_sum;
+  logic      [FREQ_W-1:0] reference_next;
+
+  always_comb begin
+    reference_integral = '0;
+    if (detect_valid && gear_acquire) begin
+      reference_integral = freq_sum_t'(shifted_ki_acq);
+    end else if (detect_valid) begin
+      reference_integral = freq_sum_t'(shifted_ki);
+    end
+    reference_vote = '0;
+    if (vote_up) begin
+      reference_vote = freq_sum_t'(fd_step);
+    end else if (vote_down) begin
+      reference_vote = -freq_sum_t'(fd_step);
+    end
+    reference_sum = freq_wide + reference_integral + reference_vote;
+    if (reference_sum > FREQ_MAX) begin
+      reference_next = FREQ_W'(FREQ_MAX);
+    end else if (reference_sum < FREQ_MIN) begin
+      reference_next = FREQ_W'(FREQ_MIN);
+    end else begin
+      reference_next = FREQ_W'(reference_sum);
+    end
+  end
+
+  a_freq_exact :
+  assert property (@(posedge clk) disable iff (!dp_rst_n) freq_next == reference_next);
 `endif
 
 endmodule
