@@ -33,47 +33,41 @@ release, with the clock recovery closed.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 4,679
-     - 82
+     - 4,720
+     - 423
    * - ``fr_ingress``
-     - 62,025
-     - 338
+     - 61,062
+     - 273
    * - ``fr_ffe``
-     - 175,330
-     - 10
+     - 175,206
+     - 16
    * - ``fr_dfe``
-     - 40,025
-     - -112
+     - 55,227
+     - 98
    * - ``fr_decode``
-     - 2,053
-     - 1,411
+     - 2,048
+     - 1,687
    * - ``fr_prbs_check``
-     - 2,160
-     - 264
+     - 2,166
+     - 241
    * - ``fr_cdr``
-     - 22,017
-     - -63
+     - 21,902
+     - 105
    * - Top-level glue
-     - 373
-     - 214
+     - 547
+     - 588
    * - Total
-     - 308,662
-     - -112
+     - 322,878
+     - 16
 
-The layout estimate gave a worst slack of 4 ps, and the run took 32 s on six
-threads. Two units fail in the register-endpoint timing and are on the
-known-issues list. In ``fr_dfe`` the compensated sample and the error of each
-symbol are formed after the late prefix levels and the carried-decision
-select, by two chained subtractions (-112 ps at ``out_err``). They were unused
-before the clock recovery read them, so synthesis had removed them. In
-``fr_cdr`` the ``FREQ`` update, whose three-input add synthesis built as a
-ripple chain, misses by 63 ps from the gear select.
+The layout estimate gave a worst slack of 7 ps, and the run took 42 s on three
+threads.
 
 3 Timing fixes
 ==============
 
-The first run of ``make synth`` failed in two units, and both were fixed in
-the RTL with no change of latency.
+Four paths failed in earlier runs of ``make synth``, and each was fixed in the
+RTL with no change of latency.
 
 - The trim stage of ``fr_ingress`` (-440 ps) took the ADC port through the
   multiply-add, the rounding add and the saturation in one stage. The capture
@@ -86,6 +80,16 @@ the RTL with no change of latency.
   leaves one edge after its word. The taps are recoded into radix-4 Booth
   digits, stage 1 registers two half sums, and the cursor selection, the final
   prefix add, the rounding and the saturation form stage 2.
+- ``fr_dfe`` (-112 ps) formed the compensated sample and the error after the
+  late prefix levels and the carried-decision select, by two chained
+  subtractions. Stage 1 now forms both for each of the four possible previous
+  decisions and registers them, and stage 2 only selects. Synthesis undid the
+  speculation when the candidates were formed in stage 2, so they are
+  registered, at a cost of about 6,200 flops.
+- ``fr_cdr`` (-63 ps) took the gear select into the three-input ``FREQ`` add,
+  which synthesis built as a ripple chain. The sum is now formed for each gear
+  as a carry-save step and a written-out prefix add, and the gear picks
+  between the two saturated results.
 
-The FFE margin of 10 ps is thin, and the figures of a unit move by tens of
+The FFE margin of 16 ps is thin, and the figures of a unit move by tens of
 picoseconds between runs as the rest of the design changes.

@@ -79,7 +79,7 @@ Each figure below names the make target that measured it.
 | Double model AWGN SER against PAM4 theory, 5 SNRs from 12 to 20 dB, 8 seeds | 40 of 40 points within 4 binomial sigma | `make test` (`fr_target_ser`) |
 | DFE resolver equals the serial recurrence at 4 symbols | Proved by k-induction (depth 4) for three splits of the prefix levels | `make formal` |
 | Slip stage neither loses nor duplicates a sample at 4 symbols | Proved by k-induction (depth 8), with a cover task that reaches drops, gaps, bubbles and a second release | `make formal` |
-| Synthesis at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 308,662 cells, worst register-endpoint slack -112 ps (`fr_dfe`), layout estimate 4 ps | `make synth` |
+| Synthesis at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 322,878 cells, worst register-endpoint slack 16 ps (`fr_ffe`), layout estimate 7 ps | `make synth` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -95,8 +95,8 @@ missed target and every known weakness, one line each.
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Acquisition gear | Weakness | It made acquisition slower in the loop simulation, so `CDR_ACQ.CLOCKS` resets to 0 (off) |
-| Timing of `fr_dfe` and `fr_cdr` | Missed target | `make synth` shows -112 ps at the DFE error outputs and -63 ps at the `FREQ` update (register endpoints, ideal clocks), while the synthesis layout estimate meets the clock by 4 ps. Both paths are to be pipelined or restructured in the RTL |
 | `AFE_LATENCY` of 1 | Not tested | The testbench's AFE model takes latencies of 2 to 16 |
+| FFE timing margin | Weakness | `make synth` leaves `fr_ffe` 16 ps, and its slack moved between -15 and +34 ps from run to run as other units changed |
 | Slip proof | Weakness | The proof covers the alignment submodule, and the slip flags of `fr_ingress` are checked in simulation |
 | MLSE and the detector select | Not built | `MODE.MLSE` is reserved and reads 0 |
 | Sign-sign LMS adaptation | Not built | The AGC gain, taps, `h1` and thresholds come from the registers |
