@@ -196,30 +196,7 @@ module fr_cdr_loop
   // Phase and frequency
   // --------------------------------------------------------------------------
   // The FREQ sum is formed once for each gear, each as a carry-save step and a
-  // parallel-prefix add, and the gear picks between the saturated results. The
-  // adder is written out because synthesis otherwise builds a ripple chain.
-  function automatic freq_sum_t prefix_add(input freq_sum_t first, input freq_sum_t second);
-    freq_sum_t half_sum;
-    freq_sum_t generate_bits;
-    freq_sum_t propagate_bits;
-    half_sum       = first ^ second;
-    generate_bits  = first & second;
-    propagate_bits = half_sum;
-    for (int distance = 1; distance < FREQ_SUM_W; distance *= 2) begin
-      freq_sum_t generate_next;
-      freq_sum_t propagate_next;
-      generate_next  = generate_bits;
-      propagate_next = propagate_bits;
-      for (int bit_index = distance; bit_index < FREQ_SUM_W; bit_index++) begin
-        generate_next[bit_index] = generate_bits[bit_index] |
-            (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
-        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
-      end
-      generate_bits  = generate_next;
-      propagate_bits = propagate_next;
-    end
-    prefix_add = half_sum ^ (generate_bits << 1);
-  endfunction
+  // parallel-prefix add, and the gear picks between the saturated results.
 
   // The carry out of the top bit is dropped, because every sum fits 22 bits
   function automatic freq_sum_t add_three(input freq_sum_t first, input freq_sum_t second,
@@ -228,7 +205,7 @@ module fr_cdr_loop
     logic [FREQ_SUM_W-2:0] majority;
     sum_bits  = first ^ second ^ third;
     majority  = (FREQ_SUM_W - 1)'((first & second) | (first & third) | (second & third));
-    add_three = prefix_add(sum_bits, {majority, carry_in});
+    add_three = freq_sum_t'(prefix_add(PREFIX_W'(sum_bits), PREFIX_W'({majority, carry_in})));
   endfunction
 
   // In range when the two guard bits equal the sign of the 20-bit result

@@ -160,30 +160,7 @@ module fr_ffe
   // --------------------------------------------------------------------------
   // Stage 2: final add, cursor select, shift and saturate
   // --------------------------------------------------------------------------
-  // The halves are added by a parallel-prefix adder, written out because
-  // synthesis otherwise builds a ripple chain here.
-  function automatic acc_t prefix_add(input acc_t first, input acc_t second);
-    acc_t half_sum;
-    acc_t generate_bits;
-    acc_t propagate_bits;
-    half_sum       = first ^ second;
-    generate_bits  = first & second;
-    propagate_bits = half_sum;
-    for (int distance = 1; distance < ACC_W; distance *= 2) begin
-      acc_t generate_next;
-      acc_t propagate_next;
-      generate_next  = generate_bits;
-      propagate_next = propagate_bits;
-      for (int bit_index = distance; bit_index < ACC_W; bit_index++) begin
-        generate_next[bit_index] = generate_bits[bit_index] |
-            (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
-        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
-      end
-      generate_bits  = generate_next;
-      propagate_bits = propagate_next;
-    end
-    prefix_add = half_sum ^ (generate_bits << 1);
-  endfunction
+  // The halves are added by the parallel-prefix adder of the package.
 
   logic         [FFE_SHIFT_W-1:0] shift;
   acc_t         [     WINDOW-1:0] position_total;
@@ -197,8 +174,8 @@ module fr_ffe
 
   always_comb begin
     for (int position = 0; position < WINDOW; position++) begin
-      position_total[position] =
-          prefix_add(position_sum[position].early, position_sum[position].late);
+      position_total[position] = acc_t'(prefix_add(PREFIX_W'(position_sum[position].early),
+                                                   PREFIX_W'(position_sum[position].late)));
     end
   end
 

@@ -191,6 +191,36 @@ package fr_pkg;
   // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
+  // Parallel-prefix add, written out because synthesis otherwise builds a
+  // ripple chain. The carry into a bit depends only on the bits below it, so a
+  // narrower sum is the low bits of this one.
+  localparam int PREFIX_W = 32;
+
+  typedef logic [PREFIX_W-1:0] prefix_t;
+
+  function automatic prefix_t prefix_add(input prefix_t first, input prefix_t second);
+    prefix_t half_sum;
+    prefix_t generate_bits;
+    prefix_t propagate_bits;
+    half_sum       = first ^ second;
+    generate_bits  = first & second;
+    propagate_bits = half_sum;
+    for (int distance = 1; distance < PREFIX_W; distance *= 2) begin
+      prefix_t generate_next;
+      prefix_t propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = distance; bit_index < PREFIX_W; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
+        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    prefix_add = half_sum ^ (generate_bits << 1);
+  endfunction
+
   function automatic logic signed [SAMPLE_W:0] level_of(input decision_t d);
     case (d)
       2'd0:    level_of = (SAMPLE_W + 1)'(LEVEL_0);
