@@ -132,7 +132,9 @@ counters are kept.
 On release every state carried from word to word starts from zero: the
 alignment buffer holds zero samples, the FFE history holds zero samples, the
 carried DFE decision, the detector history and the carried decode decision are
-0, and the PRBS checker is seeding. The clock recovery keeps ``PHASE`` (so
+0, the MLSE observations before the first word are those of section 6.8, the
+detector delay is empty, and the PRBS checker is seeding. The adaptation keeps
+its accumulators and the histogram keeps its bins. The clock recovery keeps ``PHASE`` (so
 ``pi_code`` holds) and the slip tracker's unwrapped phase through a datapath
 reset, and clears ``FREQ``, the rotation vote and the gear count (section 6.6).
 
@@ -251,16 +253,25 @@ The nominal levels at the FFE output are ``L(0) = -72``, ``L(1) = -24``,
 Every numeric datapath setting and the mode are written into a shadow and move
 to the active set when ``CTRL.APPLY`` is written (section 8.3). The shadowed
 settings are ``MODE``, ``ORDER``, ``AGC``, ``TRIM``, ``FFE_TAP``, ``FFE_CTRL``,
-``DFE`` and ``THRESH``.
+``DFE``, ``THRESH``, ``MLSE`` and ``LEVEL``.
 
 ADC word ``n`` (``n = 0`` for the first word accepted after release) is
 trimmed with the active set as it stood after edge ``t-3``, where ``t`` is the
 edge at which it is captured. The aligned word that ADC word ``n`` completes
-(section 6.2) carries that same set through the FFE, the DFE and the decoder.
-An APPLY landing at edge ``E`` therefore takes effect from the ADC word
-captured at edge ``E+3`` (``APPLY_LATENCY``) in every unit, and no word ever
-mixes two sets. The held samples of an aligned word keep the trim of their
-own ADC word.
+(section 6.2) carries that same set through the FFE, the DFE, the MLSE, the
+detector delay and the decoder. An APPLY landing at edge ``E`` therefore takes
+effect from the ADC word captured at edge ``E+3`` (``APPLY_LATENCY``) in every
+unit, and no word ever mixes two sets. The held samples of an aligned word
+keep the trim of their own ADC word.
+
+The adaptation (section 6.10) also writes the active set. The values that it
+can own are the FFE taps, ``h1``, ``a``, the thresholds, the level estimates
+and the AGC gain. An APPLY copies a field of the shadow into the active set
+only when its register was written since the previous APPLY (any byte) and
+the field's adaptation is disabled. A field whose adaptation is enabled keeps
+its live value through an APPLY, and a disabled field whose register was not
+written keeps its frozen value. The thresholds count as adapted while
+``LEVEL_EN`` is 1. Writes that change nothing still mark the register.
 
 6.2 Ingress
 -----------
@@ -339,7 +350,8 @@ values.
 6.5 Decode
 ----------
 
-The decoder works on the word's mode. In PAM4 the precode step gives
+The decoder takes the decisions that the detector select of section 6.9 gives
+for each output word, and works on that word's mode. In PAM4 the precode step gives
 ``g_n = (d_n + d_(n-1)) mod 4`` when ``PRECODE`` is set and ``g_n = d_n``
 otherwise, and the Gray step gives the symbol bits ``{b1, b0} = {g[1],
 g[1] ^ g[0]}`` when ``GRAY`` is set and ``{b1, b0} = g`` otherwise. In NRZ the
@@ -470,13 +482,168 @@ first choice (3 ``SYMBOLS``/4, 3 closed words, 256) failed.
 6.7 Output
 ----------
 
-The aligned word completed by the ADC word captured at edge ``t`` is on
-``rx_data`` with ``rx_valid`` high from edge ``t+6`` (``RX_LATENCY``) until the
-next edge. Every accepted ADC word gives one output word, except a forward
-slip with the fill at 0, whose clock has ``rx_valid`` low. Every unit that
-carries state from word to word advances only on valid words, so a clock with
-``rx_valid`` low is a held clock. ``rx_data`` is not specified while
-``rx_valid`` is low.
+Aligned words are counted ``j = 0, 1, ...`` from release. The ADC word
+captured at edge ``t`` that completes aligned word ``j`` gives ``rx_valid``
+high at edge ``t+6`` (``RX_LATENCY``) until the next edge when ``j`` is at
+least ``DETECT_WORDS`` (52), and ``rx_data`` then holds the decoded symbols of
+aligned word ``j - 52`` (section 6.9). Every other clock has ``rx_valid`` low:
+a clock whose ADC word completes no aligned word (a forward slip with the fill
+at 0), the first 52 aligned words after release, and the datapath reset.
+Every unit that carries state from word to word advances only on valid words,
+so a clock with ``rx_valid`` low is a held clock. ``rx_data`` is not specified
+while ``rx_valid`` is low.
+
+Without forward slips, aligned word ``j`` therefore leaves 58 edges after the
+ADC word that completed it was captured (``RX_LATENCY + DETECT_WORDS``). The
+latency is the same in both detector modes.
+
+6.8 MLSE
+--------
+
+The MLSE is a Viterbi detector for the residual channel ``1 + aD``. Its trellis
+state is the level index of the previous symbol, with four states in PAM4 and
+two (0 and 3) in NRZ. It works on the stream of FFE outputs ``y[m]``, ``m =
+S*j + i`` for slot ``i`` of aligned word ``j``, in which ``y[m] = 0`` for
+``m < 0``. Every observation ``y[m]`` takes the coefficient ``a`` (``MLSE.A``,
+signed, 7 fraction bits) and the line code of its own aligned word. For
+``m < 0`` they are ``a = 0`` and PAM4.
+
+Branch metric. With ``l(d) = 2d - 3``, the step at observation ``y`` with
+coefficient ``a`` from state ``x'`` to state ``x`` has the metric
+
+``u = 128*l(x) + a*l(x')``, ``Q = (3*u*u) >> 9``, ``p = (a*y) >>> 4``,
+
+``BM(x', x) = Q - 8*l(x)*y - l(x')*p``.
+
+Up to the truncation of ``Q`` and ``p``, ``BM`` is ``(y - yhat)^2 / 6`` less
+the term ``y^2 / 6`` that all branches share, with ``yhat = L(x) + a*L(x')/128``.
+``BM`` lies between -6144 and 9600.
+
+Path metrics. Each state holds a 16-bit path metric kept modulo 2^16. A metric
+``A`` is below a metric ``B`` when ``(A - B) mod 2^16``, read as a signed
+16-bit number, is negative. The state set of observation ``m`` is ``{0, 1, 2,
+3}`` when its word is PAM4 and ``{0, 3}`` when it is NRZ. The step at ``m``
+sets, for every ``x`` in the set of ``m``,
+
+``PM'(x) = min over x' in the set of m-1 of (PM(x') + BM(x', x)) mod 2^16``,
+
+and records the chosen ``x'`` as the survivor of ``x``. Ties select the lowest
+``x'``. The metrics of states outside a set are not specified and are never
+read. For every ``a`` and ``y`` the branch metrics of one step span at most
+12288 (``SPREAD_BOUND``, reached at ``a = y = -128``), so the metrics of a
+step's set never differ by more than 12288 and no candidate comparison spans
+2^15. The design asserts the bound at every step.
+
+Blocks. Aligned word ``j`` is cut into ``MLSE_BLOCKS`` blocks of 16 symbols.
+Block ``b`` covers ``m0 = S*j + 16b`` to ``m0 + 15``. Its forward pass starts
+with every path metric at 0 and runs 44 steps over the observations ``m0 -
+16`` to ``m0 + 27``: 16 of warm-up, the 16 of the block and 12 of look-ahead.
+The best final state is the state of the set of ``m0 + 27`` with the lowest
+metric, ties to the lowest index. Tracing the survivors back from it, the
+state reached at observation ``m`` is the MLSE decision of symbol ``m`` for
+``m0 <= m <= m0 + 15``. Block 0 thus reads the last 16 observations of the
+previous aligned word and the last block reads the first 12 of the next.
+
+6.9 Detector delay and select
+-----------------------------
+
+The DFE decisions of section 6.4 and the MLSE decisions of section 6.8 are
+both delayed by ``DETECT_WORDS`` = 52 aligned words, counted in valid words
+only, so a bubble never enters either stream. The delay carries each word's
+settings and its FFE saturation count with its decisions. For every output
+word the ``MODE.MLSE`` bit of its own aligned word selects the MLSE decisions
+when 1 and the DFE decisions when 0. A detector switch therefore takes effect
+on exactly one word boundary and neither loses nor repeats a symbol.
+
+The DFE always runs, in MLSE mode too, because the clock recovery, the
+adaptation and the histogram take its decisions, ``z`` and ``e``.
+
+6.10 Adaptation
+---------------
+
+The adaptation takes one sample from each aligned word ``j``, at slot ``q = j
+mod S``. With the quantities of section 6.3 and 6.4 for that slot, each formed
+with the word's own settings, it has ``d = d_q``, ``d' = d_(q-1)`` (the carried
+decision at slot 0), ``z = z_q``, ``e = e_q``, ``y = y[S*j + q]``, the FFE
+samples ``x_k = a[S*j + q - 7 + p - k]`` and the MLSE error ``e_a = y -
+round_7(a*L(d')) - L(d)`` with the word's ``a``. ``sgn(v)`` is +1, 0 or -1.
+
+Each adapted value has a 16-bit accumulator holding the value over 8 fraction
+bits, signed for the taps, ``h1``, ``a`` and the level estimates and unsigned
+for the AGC gain. The live value is the accumulator shifted right by 8. A step
+field ``s`` of ``ADAPT_STEP`` gives the increment ``inc = 2^(8 - min(s, 8))``
+in accumulator units. Every update adds ``inc`` times the sign below and
+saturates the accumulator to its format.
+
+.. list-table:: Adaptation updates
+   :header-rows: 1
+
+   * - Value
+     - Enable
+     - Sign of the update
+   * - Tap ``c_k``
+     - ``TAP_EN[k]``
+     - ``-sgn(e) * sgn(x_k)``. The cursor tap ``k = p`` never adapts, and tap
+       ``k = p-1`` does not adapt while ``CDR_CTRL.LOOP`` is 1
+   * - ``h1``
+     - ``H1_EN``
+     - ``sgn(e) * sgn(l(d'))``
+   * - ``a``
+     - ``A_EN``
+     - ``sgn(e_a) * sgn(l(d'))``
+   * - Level estimate ``E_d``
+     - ``LEVEL_EN``
+     - ``sgn(z - E_d)`` for the decided level ``d`` only, with ``E_d`` live
+   * - AGC gain
+     - ``AGC_EN``
+     - ``-sgn(e) * sgn(l(d))`` when ``d`` is 0 or 3, otherwise no update
+
+While ``LEVEL_EN`` is 1, every update also sets the thresholds from the level
+estimates after it: ``t0 = (E_0 + E_1) >>> 1``, ``t2 = (E_2 + E_3) >>> 1``, and
+``t1 = (E_1 + E_2) >>> 1`` for a PAM4 word or ``t1 = (E_0 + E_3) >>> 1`` for
+an NRZ word (the sampled word's line code). NRZ never decides levels 1 and 2,
+so their estimates stay where they are.
+
+Timing. The update from the sample of the ADC word captured at edge ``t``
+lands in the active set at edge ``t+9`` (``ADAPT_LATENCY``), all of its values
+at that one edge, and acts from the ADC word captured at ``t+12`` like an
+APPLY. A value adapts at edge ``E`` when its enable is 1 both before ``E`` and
+after a write that lands at ``E``. A write to ``ADAPT_CTRL`` that lands at
+edge ``E`` and sets an enable loads that value's accumulator at ``E`` with its
+live value and a zero fraction, and a write that clears it freezes the live
+value as it stood before ``E``. A datapath reset drops the updates of the
+words in flight and keeps the accumulators and the active set, so an update
+that would land at or after the edge at which the reset lands is lost whole.
+``rst_n`` returns every value to its register reset value. The ``LIVE_``
+registers read the active set.
+
+6.11 Eye histogram
+------------------
+
+The histogram counts one sample of each aligned word, at the slot ``q = j mod
+S`` of section 6.10, in the bin ``256*d + sat8(z) + 128``, with ``d`` and
+``z`` of section 6.4. It has 1024 bins of 32 bits, which saturate at
+2^32 - 1. The bins sit two to a word in four 128 x 64 RAMs, one RAM for each
+decision.
+
+The sample of the ADC word captured at edge ``t`` enters the histogram at edge
+``t+6`` when ``HIST_CTRL.RUN`` as it stood before that edge is 1 and no clear
+is pending or running. It is counted at edge ``t+8``, and it is in flight from
+edge ``t+6`` up to that edge. Samples that follow one another on one RAM word
+are counted in full.
+
+A ``HIST_CTRL.CLEAR`` that lands at edge ``E`` stops new samples from edge
+``E`` on. The clear starts at the first edge ``C > E`` at which no sample is
+in flight, writes zero to RAM word ``w`` of every RAM at edge ``C + w`` for
+``w = 0 .. 127``, and samples may enter again from edge ``C + 128``.
+``HIST_STATUS.BUSY`` is 1 while a sample is in flight or a clear is pending or
+running.
+
+Bin ``b`` reads at offset ``0x1000 + 4b``. A read is served while ``RUN`` is 0
+and ``BUSY`` is 0. It holds ``pready`` low for one clock of its access phase
+and returns the bin with ``pready`` high in the next. A histogram read while
+``RUN`` or ``BUSY`` is 1, and any histogram write, is answered with
+``pslverr`` in its first access clock.
 
 7 PRBS checker and counters
 ===========================
@@ -499,6 +666,11 @@ valid word in PAM4 and ``SYMBOLS`` in NRZ (by the word's mode). The sequence is
   ``CNT_PRBS_RESEED`` and seeds again from the next word. ``BAD_WORDS`` of 0
   never reseeds.
 - ``PRBS_CTRL.RESEED``, and a datapath reset, return the checker to seeding.
+
+A locked checker whose received sequence changes (a line-code switch that the
+transmitter makes on another word, for example) counts ``BAD_WORDS`` bad words
+in a row, reseeds, and seeds again from the next word. It is locked again from
+the word after the one in which its 31st seeding bit arrives.
 
 Let ``r`` be the edge from which a word is on ``rx_data``. ``PRBS_CTRL``
 writes and a ``RESEED`` that land at edge ``E`` apply to the words with
@@ -575,7 +747,8 @@ has no effect, in these cases:
 - a write to ``ALIGN`` whose merged value is ``SYMBOLS`` or more,
 - a write to ``AFE_LATENCY`` whose merged field is 0 or more than 8.
 
-Command bits (``APPLY``, ``RESEED``, ``SNAPSHOT``, ``CLEAR``) act when written
+Command bits (``APPLY``, ``RESEED``, ``SNAPSHOT``, ``CLEAR`` of ``CNT_CTRL``
+and of ``HIST_CTRL``) act when written
 with 1 under their byte strobe and read 0.
 
 8.2 Register map
@@ -618,8 +791,7 @@ the same names.
      - ``MODE``
      - shadow
      - 0x00000000
-     - [0] ``NRZ``, [1] ``MLSE`` (reserved in this release), [2] ``GRAY``,
-       [3] ``PRECODE``
+     - [0] ``NRZ``, [1] ``MLSE``, [2] ``GRAY``, [3] ``PRECODE``
    * - 0x014
      - ``ALIGN``
      - RW
@@ -665,6 +837,16 @@ the same names.
      - shadow
      - 0x003000D0
      - [7:0] ``t0``, [15:8] ``t1``, [23:16] ``t2``
+   * - 0x054
+     - ``MLSE``
+     - shadow
+     - 0x00000000
+     - [7:0] ``A``, signed with 7 fraction bits
+   * - 0x058
+     - ``LEVEL``
+     - shadow
+     - 0x4818E8B8
+     - [8j+7:8j] level estimate ``E_j``, j = 0..3 (-72, -24, 24, 72)
    * - 0x060
      - ``CDR_MANUAL``
      - RW
@@ -763,6 +945,73 @@ the same names.
      - RO
      - 0
      - [19:0] ``FREQ``, sign-extended to 32 bits, live
+   * - 0x0C8
+     - ``DETECT``
+     - RO
+     - 0x00000034
+     - [7:0] ``DETECT_WORDS``
+   * - 0x100
+     - ``ADAPT_CTRL``
+     - RW
+     - 0x00000000
+     - [7:0] ``TAP_EN``, [8] ``H1_EN``, [9] ``A_EN``, [10] ``LEVEL_EN``,
+       [11] ``AGC_EN``
+   * - 0x104
+     - ``ADAPT_STEP``
+     - RW
+     - 0x00066666
+     - [3:0] ``TAP``, [7:4] ``H1``, [11:8] ``A``, [15:12] ``LEVEL``,
+       [19:16] ``AGC`` step fields
+   * - 0x110
+     - ``LIVE_TAP_LO``
+     - RO
+     - 0x00000040
+     - Live taps ``c_0`` to ``c_3``, laid out as ``FFE_TAP_LO``
+   * - 0x114
+     - ``LIVE_TAP_HI``
+     - RO
+     - 0
+     - Live taps ``c_4`` to ``c_7``
+   * - 0x118
+     - ``LIVE_DFE``
+     - RO
+     - 0
+     - [7:0] live ``h1``
+   * - 0x11C
+     - ``LIVE_MLSE``
+     - RO
+     - 0
+     - [7:0] live ``a``
+   * - 0x120
+     - ``LIVE_THRESH``
+     - RO
+     - 0x003000D0
+     - Live thresholds, laid out as ``THRESH``
+   * - 0x124
+     - ``LIVE_LEVEL``
+     - RO
+     - 0x4818E8B8
+     - Live level estimates, laid out as ``LEVEL``
+   * - 0x128
+     - ``LIVE_AGC``
+     - RO
+     - 0x00000080
+     - [7:0] live AGC gain
+   * - 0x140
+     - ``HIST_CTRL``
+     - RW
+     - 0x00000000
+     - [0] ``RUN``, [1] ``CLEAR`` (command)
+   * - 0x144
+     - ``HIST_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``
+   * - 0x1000 + 4b
+     - ``HIST[b]``
+     - RO
+     - 0
+     - Count of bin ``b``, b = 0..1023 (section 6.11)
 
 The clock recovery resets to ``LOOP`` = 0, ``KP`` = log2(``SYMBOLS``) - 3,
 ``KI`` = log2(``SYMBOLS``) - 2, ``KP_ACQ`` = ``KP`` - 1, ``KI_ACQ`` = ``KI`` - 1,
@@ -804,6 +1053,12 @@ The outcome is fixed wherever two requests meet on one register or resource.
   before the edge at which the read lands, like every register.
 - A read returns the register value as it stood before the edge at which the
   read lands.
+- An APPLY and an adaptation update that land at one edge never meet on one
+  field, because APPLY leaves every enabled field alone (section 6.1).
+- An ``ADAPT_CTRL`` write and an update that land at one edge follow section
+  6.10: an enable set or cleared at that edge takes no update there.
+- A ``HIST_CTRL`` write with ``RUN`` and ``CLEAR`` both 1 starts the clear,
+  and sampling resumes when it ends.
 
 9 Latencies
 ===========
@@ -828,6 +1083,22 @@ The latencies below are in rising edges of ``clk``.
    * - Word on ``rx_data`` to its count in the counters
      - 4
      - ``COUNT_LATENCY``
+   * - ``APPLY`` or adaptation update landing to first output word using it
+       (no forward slip)
+     - 61
+     -
+   * - Detector delay, in aligned words
+     - 52
+     - ``DETECT_WORDS``
+   * - ADC word captured to the adaptation update from its sample
+     - 9
+     - ``ADAPT_LATENCY``
+   * - ADC word captured to its histogram sample entering and being counted
+     - 6 and 8
+     -
+   * - ``HIST_CTRL.CLEAR`` start to the end of the clear
+     - 128
+     -
    * - ``CDR_MANUAL`` write to ``pi_code``
      - 1
      -
@@ -848,14 +1119,8 @@ The latencies below are in rising edges of ``clk``.
 10 Not in this release
 ======================
 
-The following functions are not built yet. ``MODE.MLSE`` is reserved and
-reads 0, and the histogram range answers ``pslverr`` like any unmapped
-address.
-
-- The MLSE (``MODE.MLSE``), a 4-state Viterbi on the residual channel
-  ``1 + aD`` in sliding blocks of 16 symbols, and the detector select with
-  equal latency in both modes.
-- Sign-sign LMS adaptation of the FFE taps, ``h1``, ``a``, the level estimates
-  and the AGC gain.
-- The per-level eye histogram of ``z`` in dual-port RAM at offsets 0x1000 to
-  0x1FFF.
+Sections 6.8 to 6.11 specify functions that are not built yet. Until they
+are, ``MODE.MLSE`` is reserved and reads 0, the output follows the DFE with a
+detector delay of 0 (``rx_data`` at edge ``t+6`` holds aligned word ``j``),
+the adaptation and histogram registers answer ``pslverr`` like unmapped
+addresses, and ``MLSE`` and ``LEVEL`` are not mapped.

@@ -23,6 +23,8 @@
 #define FR_FFE_CTRL           0x048u
 #define FR_DFE                0x04Cu
 #define FR_THRESH             0x050u
+#define FR_MLSE               0x054u
+#define FR_LEVEL              0x058u
 #define FR_CDR_MANUAL         0x060u
 #define FR_CDR_CTRL           0x064u
 #define FR_CDR_FD             0x068u
@@ -42,6 +44,19 @@
 #define FR_AFE_LATENCY        0x0B4u
 #define FR_CDR_PHASE          0x0C0u
 #define FR_CDR_FREQ           0x0C4u
+#define FR_DETECT             0x0C8u
+#define FR_ADAPT_CTRL         0x100u
+#define FR_ADAPT_STEP         0x104u
+#define FR_LIVE_TAP_LO        0x110u
+#define FR_LIVE_TAP_HI        0x114u
+#define FR_LIVE_DFE           0x118u
+#define FR_LIVE_MLSE          0x11Cu
+#define FR_LIVE_THRESH        0x120u
+#define FR_LIVE_LEVEL         0x124u
+#define FR_LIVE_AGC           0x128u
+#define FR_HIST_CTRL          0x140u
+#define FR_HIST_STATUS        0x144u
+#define FR_HIST(bin)          (0x1000u + 4u * (unsigned)(bin))
 
 /* ----------------------------------------------------------------------------
  * Constants
@@ -85,6 +100,30 @@
 #define FR_FFE_CTRL_CURSOR_MASK     0x7u
 
 #define FR_DFE_H1_MASK              0xFFu
+
+#define FR_MLSE_A_MASK              0xFFu
+
+#define FR_LEVEL_SHIFT(j)           (8u * (unsigned)(j))
+
+#define FR_DETECT_WORDS_MASK        0xFFu
+
+#define FR_ADAPT_CTRL_TAP_EN(k)     (1u << (unsigned)(k))
+#define FR_ADAPT_CTRL_H1_EN         (1u << 8)
+#define FR_ADAPT_CTRL_A_EN          (1u << 9)
+#define FR_ADAPT_CTRL_LEVEL_EN      (1u << 10)
+#define FR_ADAPT_CTRL_AGC_EN        (1u << 11)
+
+#define FR_ADAPT_STEP_TAP_SHIFT     0
+#define FR_ADAPT_STEP_H1_SHIFT      4
+#define FR_ADAPT_STEP_A_SHIFT       8
+#define FR_ADAPT_STEP_LEVEL_SHIFT   12
+#define FR_ADAPT_STEP_AGC_SHIFT     16
+#define FR_ADAPT_STEP_MASK          0xFu
+
+#define FR_HIST_CTRL_RUN            (1u << 0)
+#define FR_HIST_CTRL_CLEAR          (1u << 1)
+#define FR_HIST_STATUS_BUSY         (1u << 0)
+#define FR_HIST_BINS                1024u
 
 #define FR_THRESH_SHIFT(j)          (8u * (unsigned)(j))
 
@@ -164,6 +203,12 @@
 #define FR_FFE_CTRL_RESET           0x00000006u
 #define FR_DFE_RESET                0x00000000u
 #define FR_THRESH_RESET             0x003000D0u
+#define FR_MLSE_RESET               0x00000000u
+#define FR_LEVEL_RESET              0x4818E8B8u
+#define FR_ADAPT_CTRL_RESET         0x00000000u
+#define FR_ADAPT_STEP_RESET         0x00066666u
+#define FR_HIST_CTRL_RESET          0x00000000u
+#define FR_DETECT_WORDS             52u
 #define FR_CDR_MANUAL_RESET         0x00000000u
 #define FR_PRBS_CTRL_RESET(symbols) (0x00040000u | ((unsigned)(symbols) / 2u))
 #define FR_CDR_CTRL_RESET(symbols)                                             \
