@@ -607,11 +607,13 @@ so their estimates stay where they are.
 Timing. The update from the sample of the ADC word captured at edge ``t``
 lands in the active set at edge ``t+9`` (``ADAPT_LATENCY``), all of its values
 at that one edge, and acts from the ADC word captured at ``t+12`` like an
-APPLY. A value adapts at edge ``E`` when its enable is 1 both before ``E`` and
-after a write that lands at ``E``. A write to ``ADAPT_CTRL`` that lands at
-edge ``E`` and sets an enable loads that value's accumulator at ``E`` with its
-live value and a zero fraction, and a write that clears it freezes the live
-value as it stood before ``E``. A datapath reset drops the updates of the
+APPLY. A value adapts at edge ``E`` when ``ADAPT_CTRL`` as it stood before
+``E`` enables it, and the freeze of tap ``p-1`` follows ``CDR_CTRL.LOOP`` in
+the same way. While a value is disabled its accumulator follows the live
+value with a zero fraction, so a write that sets the enable and lands at edge
+``E`` starts the accumulator from the live value, and the first update can
+land at ``E+1``. A write that clears the enable at ``E`` still takes an update
+landing at ``E``, and the value is frozen after it. A datapath reset drops the updates of the
 words in flight and keeps the accumulators and the active set, so an update
 that would land at or after the edge at which the reset lands is lost whole.
 ``rst_n`` returns every value to its register reset value. The ``LIVE_``
@@ -1056,7 +1058,7 @@ The outcome is fixed wherever two requests meet on one register or resource.
 - An APPLY and an adaptation update that land at one edge never meet on one
   field, because APPLY leaves every enabled field alone (section 6.1).
 - An ``ADAPT_CTRL`` write and an update that land at one edge follow section
-  6.10: an enable set or cleared at that edge takes no update there.
+  6.10: the update obeys the enables as they stood before that edge.
 - A ``HIST_CTRL`` write with ``RUN`` and ``CLEAR`` both 1 starts the clear,
   and sampling resumes when it ends.
 
