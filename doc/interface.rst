@@ -489,9 +489,11 @@ least ``DETECT_WORDS`` (52), and ``rx_data`` then holds the decoded symbols of
 aligned word ``j - 52`` (section 6.9). Every other clock has ``rx_valid`` low:
 a clock whose ADC word completes no aligned word (a forward slip with the fill
 at 0), the first 52 aligned words after release, and the datapath reset.
-Every unit that carries state from word to word advances only on valid words,
-so a clock with ``rx_valid`` low is a held clock. ``rx_data`` is not specified
-while ``rx_valid`` is low.
+Every unit that carries state from word to word advances only on aligned
+words, so a clock whose ADC word completes no aligned word is a held clock in
+every unit. The first 52 aligned words after release are not held. They fill
+the detector delay and advance every unit before it, the clock recovery
+included. ``rx_data`` is not specified while ``rx_valid`` is low.
 
 Without forward slips, aligned word ``j`` therefore leaves 58 edges after the
 ADC word that completed it was captured (``RX_LATENCY + DETECT_WORDS``). The
