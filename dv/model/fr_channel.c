@@ -147,7 +147,7 @@ int fr_channel_key(fr_channel *channel, const char *name, int index, double valu
     return 0;
   }
   if (!strcmp(name, "afe_latency")) {
-    if (value != floor(value) || value < 2 || value > 16) return -2;
+    if (value != floor(value) || value < 1 || value > 16) return -2;
     channel->afe_latency = (int)value;
     return 0;
   }
@@ -272,7 +272,9 @@ static void check_order(const fr_channel *channel) {
 }
 
 /* A step receives the code that the block drove after edge t-2, which is
- * the one that latency 2 applies, so it waits afe_latency - 2 more steps. */
+ * the one that latency 2 applies, so it waits afe_latency - 2 more steps.
+ * At latency 1 the caller must hand in the code driven after edge t-1
+ * instead, because that code is not known one step earlier. */
 static int afe_code(fr_channel *channel, int code) {
   int depth = channel->afe_latency - 2;
   int used;

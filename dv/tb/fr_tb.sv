@@ -64,16 +64,21 @@ module fr_tb;
   //
   // The AFE word captured at edge t + 1 is built after edge t from the code
   // the block drove after edge t - 1, which the model applies at once for an
-  // AFE latency of 2 and holds back one word for each edge beyond.
-  function automatic void drive_afe(code_t code, int twin_code, int capture_edge);
-    fr_afe_step(env.model, int'(code));
+  // AFE latency of 2 and holds back one word for each edge beyond. At a
+  // latency of 1 the word takes the code driven after edge t itself, so that
+  // code is handed over instead.
+  function automatic void drive_afe(code_t code_before, code_t code_after, int twin_before,
+                                    int twin_after, int capture_edge);
+    bit newest;
+    newest = env.afe_latency == 1;
+    fr_afe_step(env.model, newest ? int'(code_after) : int'(code_before));
     for (int g = 0; g < GROUPS; g++) begin
       for (int j = 0; j < GROUP_SAMPLES; j++) begin
         adc_sample[g][j] = ADC_W'(fr_afe_sample(env.model, g, j));
       end
     end
     env.afe_word_built(capture_edge);
-    if (env.twin != null) fr_afe_step(env.twin, twin_code);
+    if (env.twin != null) fr_afe_step(env.twin, newest ? twin_after : twin_before);
   endfunction
 
   // Idle cycles carry random address and data, which the block must ignore
@@ -231,7 +236,7 @@ module fr_tb;
     code_before      = '0;
     twin_code_before = 0;
     drive_apb();
-    drive_afe('0, 0, 1);
+    drive_afe('0, '0, 0, 0, 1);
     #(SAMPLE_DELAY);
     sampled_pready  = apb_rsp.pready;
     sampled_pslverr = apb_rsp.pslverr;
@@ -277,7 +282,8 @@ module fr_tb;
       // Slip tracker, the word this edge captured, and the next AFE word
       env.track_pi_code(pi_code, env.edge_count, !rst_at_edge);
       env.accept_word(env.edge_count);
-      drive_afe(code_before, twin_code_before, env.edge_count + 1);
+      drive_afe(code_before, pi_code, twin_code_before,
+                env.twin != null ? fr_rx_code(env.twin) : 0, env.edge_count + 1);
       code_before = pi_code;
       if (env.twin != null) twin_code_before = fr_rx_code(env.twin);
 
