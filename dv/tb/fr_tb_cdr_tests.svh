@@ -12,14 +12,16 @@ localparam int LOCK_CLOCKS = 12000;
 class fr_tb_cdr_tests extends fr_tb_tests;
 
   // verilog_format: off
-  int  ppm;
-  real start_phase;
-  int  takeover_edge;
-  int  locked_edge;
+  string base_name;
+  int    ppm;
+  real   start_phase;
+  int    takeover_edge;
+  int    locked_edge;
   // verilog_format: on
 
   function new(string test_name, int unsigned seed, string cases_dir);
     super.new(test_name, seed, cases_dir);
+    base_name     = test_name;
     ppm           = 0;
     start_phase   = 0.0;
     takeover_edge = 0;
@@ -54,6 +56,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   // The loop takes over at u = 64, the middle of the slip window
   task start_lock_link(int align = 5);
     reset_block(rng.range(2, 6));
+    set_afe_latency();
     load_config(lock_config());
     start_phase_record();
     write(FR_ALIGN, align, 4'hF, 0);
@@ -75,6 +78,30 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   task set_manual_code(int code);
     write(FR_CDR_MANUAL, data_t'(code & 32'h7F), 4'hF, 0);
   endtask
+
+  // AFE_LATENCY resets to 2 and is written only for the latency variants,
+  // so the other tests keep their transfer sequence
+  task set_afe_latency();
+    if (afe_latency != 2) write(FR_AFE_LATENCY, afe_latency, 4'hF, 0);
+  endtask
+
+  // A name ending in _afeN runs its test with an AFE latency of N
+  function void take_latency_suffix();
+    int at;
+    at = test_name.len() - 5;
+    if (at <= 0 || test_name.substr(at, at + 3) != "_afe") return;
+    base_name   = test_name.substr(0, at - 1);
+    afe_latency = test_name.substr(at + 4, at + 4).atoi();
+    if (afe_latency < 1 || afe_latency > 8) begin
+      fail($sformatf("AFE latency %0d in %s", afe_latency, test_name));
+    end
+    case (base_name)
+      "tb_lock_plus", "tb_lock_minus", "tb_loop_latency", "tb_wrap_full_scale",
+          "tb_slip_after_dp_reset", "tb_slip_after_rst_n":
+      ;
+      default: fail($sformatf("%s has no AFE latency variant", base_name));
+    endcase
+  endfunction
 
   // ==========================================================================
   // Live loop registers
@@ -138,8 +165,8 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     phase_figures(takeover_edge + LOCK_RMS_FROM, takeover_edge + clocks, dummy, rms);
     settled = settle_edge(takeover_edge + 1, takeover_edge + clocks, LOCK_BOUND) - takeover_edge;
     $display(
-        "tb: lock %0d symbols, %0d ppm, start %.3f UI, true phase %.4f UI: within 1/16 UI from clock %0d, largest error %.4f UI from clock %0d, RMS %.4f UI from clock %0d to %0d, CDR_LOCKED read at clock %0d",
-        SYMBOLS, ppm, start_phase, true_phase, settled, largest, LOCK_HOLD_FROM, rms,
+        "tb: lock %0d symbols, %0d ppm, AFE latency %0d, start %.3f UI, true phase %.4f UI: within 1/16 UI from clock %0d, largest error %.4f UI from clock %0d, RMS %.4f UI from clock %0d to %0d, CDR_LOCKED read at clock %0d",
+        SYMBOLS, ppm, afe_latency, start_phase, true_phase, settled, largest, LOCK_HOLD_FROM, rms,
         LOCK_RMS_FROM, clocks, locked_edge > 0 ? locked_edge - takeover_edge : -1);
     require(largest <= LOCK_BOUND, $sformatf(
             "phase error %.4f UI after clock %0d, the target is 1/16 UI", largest, LOCK_HOLD_FROM));
@@ -188,10 +215,11 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   // for bit at every read and every pi_code.
   //
   // Seeds 1 and 2 use ALIGN 0, so the stepped samples reach the detector in
-  // the aligned word of their own ADC word (L = 11). Seeds 3 and 4 use
-  // ALIGN = S - 1 with the cursor at 2, where the one stepped sample that is
-  // not held lies past the last FFE input of that aligned word, so the step
-  // first reaches the loop through the samples held one clock (L = 12).
+  // the aligned word of their own ADC word (L = AFE_LATENCY + 9, 11 at the
+  // reset latency). Seeds 3 and 4 use ALIGN = S - 1 with the cursor at 2,
+  // where the one stepped sample that is not held lies past the last FFE
+  // input of that aligned word, so the step first reaches the loop through
+  // the samples held one clock (L = AFE_LATENCY + 10).
   // A forward slip with the fill at 0 leaves S - 1 samples held, so L follows
   // from the fill at the step.
   localparam int STEP_WORD = 2999;
@@ -210,6 +238,9 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       void'(fr_model_set(twin, $sformatf("afe_order[%0d]", g), afe_order[g]));
     end
     void'(fr_model_set(twin, "ppm", 0));
+    if (fr_model_set(twin, "afe_latency", afe_latency) != 0) begin
+      fail("second model refused afe_latency");
+    end
     void'(fr_model_set(twin, "delay", start_phase));
     model_set("phase_step", 0.25);
     model_set("phase_step_word", STEP_WORD);
@@ -249,7 +280,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
 
     // Fill above S - 8 + cursor
     held     = loop_fill > SYMBOLS - FFE_TAPS + lock_config().cursor;
-    expected = held ? 12 : 11;
+    expected = afe_latency + (held ? 10 : 9);
     require(held == (seed > 2), $sformatf("fill %0d at the step, not the one of the seed", loop_fill
             ));
 
@@ -268,9 +299,9 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       if (code_first == 0 && design_codes[at_edge-1] != twin_codes[at_edge-1]) code_first = at_edge;
     end
     $display(
-        "tb: loop latency %0d symbols, fill %0d: code of edge %0d, design PHASE within %0d..%0d, model PHASE after edge %0d (latency %0d), first pi_code difference after edge %0d",
-        SYMBOLS, loop_fill, code_edge, early + 1 - code_edge, late - code_edge, model_first,
-        model_first - code_edge, code_first);
+        "tb: loop latency %0d symbols, AFE latency %0d, fill %0d: code of edge %0d, design PHASE within %0d..%0d, model PHASE after edge %0d (latency %0d), first pi_code difference after edge %0d",
+        SYMBOLS, afe_latency, loop_fill, code_edge, early + 1 - code_edge, late - code_edge,
+        model_first, model_first - code_edge, code_first);
     require(!differs[0], $sformatf(
             "design PHASE moved by edge %0d, before a latency of %0d", early, expected));
     require(differs[1], $sformatf(
@@ -332,6 +363,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   task test_wrap_full_scale();
     counts_t counts;
     reset_block(rng.range(2, 6));
+    set_afe_latency();
     load_config(full_scale_config(1'b1));
     write(FR_ALIGN, rng.range(0, SYMBOLS - 1), 4'hF, 0);
     set_dp_reset(1'b0);
@@ -358,8 +390,9 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     set_loop(1'b1);
     cycles(5000);
     check_snapshot(counts);
-    $display("tb: full scale, %0d ppm: %0d forward, %0d backward slips, %0d saturated outputs",
-             ppm, counts.slip_forward, counts.slip_backward, counts.ffe_sat);
+    $display(
+        "tb: full scale, %0d ppm, AFE latency %0d: %0d forward, %0d backward slips, %0d saturated outputs",
+        ppm, afe_latency, counts.slip_forward, counts.slip_backward, counts.ffe_sat);
     drain();
     check_accounting(1'b1);
     pass(5000);
@@ -909,13 +942,242 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   endtask
 
   // ==========================================================================
+  // Forward slips after resets with u above 127
+  // ==========================================================================
+  // A datapath reset keeps u and rst_n sets it to 0 in the block and the AFE.
+  // Both are taken at u = 150 (code 22), where u and the code differ by 128,
+  // so a tracker that lost u or kept it through rst_n slips on another word
+  // than the AFE. The true phase sits at code 64, so the eye is open where
+  // u reaches 192 and the PRBS checker sees the one forward slip.
+  localparam int HIGH_U = 150;
+  localparam int SLIP_APPROACH = 188;
+
+  function void slip_channel();
+    lock_channel(0, 1'b0);
+    start_phase = -0.5;
+    model_set("delay", start_phase);
+    model_set("noise_rms", 0);
+  endfunction
+
+  // Even seeds use ALIGN 0, so the forward slip finds the fill at 0 and
+  // drops valid for a clock
+  task bring_up_slip_link();
+    set_afe_latency();
+    load_config(lock_config());
+    write(FR_ALIGN, seed % 2 == 0 ? 0 : rng.range(1, SYMBOLS - 1), 4'hF, 0);
+    set_dp_reset(1'b0);
+    cycles(20);
+  endtask
+
+  task reach_high_u();
+    ramp_code(HIGH_U, 20);
+    cycles(4);
+    require(track_unwrapped == HIGH_U && int'(code_now) == HIGH_U - 128, $sformatf(
+            "manual ramp ended at u = %0d, code %0d", track_unwrapped, code_now));
+    require(forward_slips == 0 && backward_slips == 0, "slip on the way to u = 150");
+  endtask
+
+  // From u = 188 in single codes to 198, across the forward slip at 192
+  task cross_forward_slip(int from_edge);
+    counts_t counts;
+    data_t   status;
+    int      forward_before;
+    string   after;
+    after = base_name == "tb_slip_after_rst_n" ? "rst_n" : "a datapath reset";
+    require(track_unwrapped == SLIP_APPROACH, $sformatf(
+            "u = %0d before the slip, not %0d", track_unwrapped, SLIP_APPROACH));
+    write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
+    cycles(8);
+    clear_counters();
+    forward_before = forward_slips;
+    ramp_code_by(10, 1);
+    cycles(40);
+    check_snapshot(counts);
+    read(FR_STATUS, status, 0);
+    $display(
+        "tb: slip at u = 192 after %s, AFE latency %0d: %0d forward, %0d backward slips, %0d dropped clocks, %0d PRBS errors in %0d bits, %0d reseeds",
+        after, afe_latency,
+        counts.slip_forward, counts.slip_backward, counts.dropped, counts.prbs_err,
+        counts.prbs_bits, counts.prbs_reseed);
+    require(counts.dropped == (loop_align == 0 ? 1 : 0), $sformatf(
+            "%0d dropped clocks with ALIGN %0d", counts.dropped, loop_align));
+    require(counts.slip_forward == 1 && counts.slip_backward == 0, $sformatf(
+            "%0d forward and %0d backward slips from u = 188 to 198",
+            counts.slip_forward,
+            counts.slip_backward
+            ));
+    require(forward_slips == forward_before + 1, "the AFE did not slip once at u = 192");
+    require((status & STATUS_PRBS_LOCKED) != 0, "PRBS not locked after the forward slip");
+    require(counts.prbs_err == 0 && counts.prbs_reseed == 0, $sformatf(
+            "%0d PRBS errors and %0d reseeds across the forward slip",
+            counts.prbs_err,
+            counts.prbs_reseed
+            ));
+    require(counts.words > 0 && counts.prbs_bits == counts.words * bits_per_word(1'b0), $sformatf(
+            "%0d PRBS bits checked in %0d words", counts.prbs_bits, counts.words));
+    drain();
+    check_accounting(1'b0, from_edge);
+    require(rx_gaps_slip == 0 && backward_slips == 0, "symbol lost to a backward slip");
+  endtask
+
+  task test_slip_after_dp_reset();
+    code_t held;
+    int    from_edge;
+    reset_block(rng.range(2, 6));
+    bring_up_slip_link();
+    reach_high_u();
+
+    // Datapath reset with the code held
+    set_dp_reset(1'b1);
+    held = code_now;
+    cycles(rng.range(3, 40));
+    require(code_now == held, "pi_code moved in the datapath reset");
+    set_dp_reset(1'b0);
+    from_edge = edge_count;
+    cycles(rng.range(4, 20));
+    require(code_now == held, "pi_code moved at the release");
+
+    ramp_code(SLIP_APPROACH, 4);
+    cycles(4);
+    cross_forward_slip(from_edge);
+    pass(100);
+  endtask
+
+  task test_slip_after_rst_n();
+    counts_t counts;
+    int      from_edge;
+    reset_block(rng.range(2, 6));
+    bring_up_slip_link();
+    reach_high_u();
+
+    // Warm rst_n, then a ramp from u = 0 that passes code 64 at u = 64. The
+    // ramp crosses the middle between two symbols at u = 128, so sampler
+    // moves are counted from u = 150 on.
+    reset_block(rng.range(1, 5));
+    count_from = edge_count;
+    require(code_now == 0, "pi_code not 0 after rst_n");
+    read_expect(FR_CDR_PHASE, 0);
+    read_expect(FR_CNT_SLIP_FWD, 0);
+    bring_up_slip_link();
+    reach_high_u();
+    check_snapshot(counts);
+    require(counts.slip_forward == 0 && counts.slip_backward == 0, $sformatf(
+            "%0d forward and %0d backward slips from u = 0 to 150 after rst_n",
+            counts.slip_forward,
+            counts.slip_backward
+            ));
+    from_edge = edge_count;
+    ramp_code(SLIP_APPROACH, 4);
+    cycles(4);
+    cross_forward_slip(from_edge);
+    pass(100);
+  endtask
+
+  // ==========================================================================
+  // Taps and h1 changed by one apply
+  // ==========================================================================
+  // On the 1 + 0.9D + 0.18D^2 channel one set inverts the whole channel with
+  // h1 at 0, and the other inverts 1 + 0.3D only and leaves a post-cursor of
+  // 0.6 to h1 = 77. A word that took the taps of one set and the h1 of the
+  // other would err on most outer symbols, so the PRBS checker alone decides.
+  localparam int FULL_TAPS[FFE_TAPS] = '{85, -77, 54, -35, 21, -13, 8, -5};
+  localparam int POST_TAPS[FFE_TAPS] = '{85, -26, 8, -2, 1, 0, 0, 0};
+  localparam int POST_H1 = 77;
+
+  function fr_tb_config equalizer_config(bit with_h1);
+    fr_tb_config config_set;
+    config_set       = new();
+    config_set.order = afe_order;
+    foreach (config_set.tap[k]) config_set.tap[k] = with_h1 ? POST_TAPS[k] : FULL_TAPS[k];
+    config_set.shift  = 6;
+    config_set.cursor = 0;
+    config_set.h1     = with_h1 ? POST_H1 : 0;
+    return config_set;
+  endfunction
+
+  // Taps and h1 into the shadow in random order, then one apply
+  task switch_equalizer(bit with_h1);
+    fr_tb_config   config_set;
+    fr_tb_apb_item item;
+    addr_t         addrs      [$];
+    data_t         values     [$];
+    config_set = equalizer_config(with_h1);
+    addrs      = '{FR_FFE_TAP_LO, FR_FFE_TAP_HI, FR_DFE};
+    values     = '{config_set.tap_word(0), config_set.tap_word(1), data_t'(config_set.h1 & 8'hFF)};
+    for (int i = addrs.size() - 1; i > 0; i--) begin
+      int    j;
+      addr_t addr;
+      data_t value;
+      j         = rng.range(0, i);
+      addr      = addrs[i];
+      value     = values[i];
+      addrs[i]  = addrs[j];
+      values[i] = values[j];
+      addrs[j]  = addr;
+      values[j] = value;
+    end
+    foreach (addrs[i]) write(addrs[i], values[i], 4'hF, 0);
+    item = post(1'b1, FR_CTRL, CTRL_APPLY, 4'hF, 0, rng.chance(30) ? 0 : rng.range(0, 12));
+    finish(item);
+  endtask
+
+  task test_apply_equalizer();
+    counts_t counts;
+    data_t   status;
+    bit      with_h1;
+    int      switches[2];
+    reset_block(rng.range(2, 6));
+    with_h1 = seed % 2 == 0;
+    load_config(equalizer_config(with_h1));
+    write(FR_ALIGN, rng.range(0, SYMBOLS - 1), 4'hF, 0);
+    set_dp_reset(1'b0);
+    cycles(20);
+    write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
+    cycles(8);
+    clear_counters();
+
+    switches = '{0, 0};
+    for (int round = 0; round < 48; round++) begin
+      with_h1 = !with_h1;
+      switch_equalizer(with_h1);
+      switches[with_h1]++;
+      cycles(rng.range(1, 40));
+      if (rng.chance(10)) read_any();
+      if (round % 8 == 7) begin
+        check_snapshot(counts);
+        require(counts.prbs_err == 0, $sformatf(
+                "%0d PRBS errors by apply %0d of taps and h1", counts.prbs_err, round + 1));
+      end
+    end
+    cycles(20);
+    check_snapshot(counts);
+    read(FR_STATUS, status, 0);
+    $display(
+        "tb: equalizer applies, %0d to the h1 set and %0d back: %0d words, %0d PRBS errors in %0d bits, %0d reseeds",
+        switches[1], switches[0], counts.words, counts.prbs_err, counts.prbs_bits,
+        counts.prbs_reseed);
+    require((status & STATUS_PRBS_LOCKED) != 0, "PRBS not locked after the applies");
+    require(counts.prbs_err == 0 && counts.prbs_reseed == 0, $sformatf(
+            "%0d PRBS errors and %0d reseeds across the applies", counts.prbs_err,
+            counts.prbs_reseed));
+    require(counts.words > 1000 && counts.prbs_bits == counts.words * bits_per_word(1'b0),
+            $sformatf("%0d PRBS bits checked in %0d words", counts.prbs_bits, counts.words));
+    drain();
+    check_accounting(1'b0);
+    pass(1000);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function void setup();
-    case (test_name)
+    take_latency_suffix();
+    case (base_name)
       "tb_lock_plus":                                lock_channel(200, 1'b1);
       "tb_lock_minus":                               lock_channel(-200, 1'b1);
       "tb_loop_latency":                             latency_channel();
+      "tb_slip_after_dp_reset", "tb_slip_after_rst_n": slip_channel();
+      "tb_apply_equalizer":                          start("tb_equalizer_switch.scn");
       "tb_wrap_full_scale": begin
         start("tb_full_scale.scn");
         ppm = seed % 2 == 0 ? -200 : 200;
@@ -947,12 +1209,16 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       end
       default:                                       super.setup();
     endcase
+    if (base_name != test_name) model_set("afe_latency", afe_latency);
   endfunction
 
   task run();
-    case (test_name)
+    case (base_name)
       "tb_lock_plus", "tb_lock_minus":               test_lock();
       "tb_loop_latency":                             test_loop_latency();
+      "tb_slip_after_dp_reset":                      test_slip_after_dp_reset();
+      "tb_slip_after_rst_n":                         test_slip_after_rst_n();
+      "tb_apply_equalizer":                          test_apply_equalizer();
       "tb_wrap_full_scale":                          test_wrap_full_scale();
       "tb_boundary_park", "tb_boundary_park_jitter": test_boundary_park();
       "tb_manual_steps":                             test_manual_steps();

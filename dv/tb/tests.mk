@@ -16,7 +16,14 @@ TB_LINE_CODES := tb_pam4 tb_pam4_gray tb_pam4_precode tb_pam4_gray_precode \
 # variant where a test has two)
 TB_CDR := tb_loop_latency tb_wrap_full_scale tb_boundary_park tb_boundary_park_jitter \
           tb_manual_steps tb_drift_loss tb_bubbles tb_cdr_reset tb_cdr_registers \
-          tb_cdr_acq_write tb_close_words tb_lock_plus tb_lock_minus
+          tb_cdr_acq_write tb_close_words tb_lock_plus tb_lock_minus \
+          tb_slip_after_dp_reset tb_slip_after_rst_n tb_apply_equalizer
+
+# The same tests at the smallest and largest AFE latency (suffix _afeN)
+TB_CDR_AFE := $(foreach latency,1 8,tb_loop_latency_afe$(latency) \
+                tb_wrap_full_scale_afe$(latency) tb_lock_plus_afe$(latency) \
+                tb_lock_minus_afe$(latency) tb_slip_after_dp_reset_afe$(latency) \
+                tb_slip_after_rst_n_afe$(latency))
 
 TB_LOCK_SEEDS := 1 2 3 4 5 6 7 8
 
@@ -26,6 +33,8 @@ TB_LOCK_SEEDS := 1 2 3 4 5 6 7 8
 TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                $(foreach test,$(TB_LINE_CODES),$(test):1) \
                $(foreach test,$(TB_CDR),$(test):1 $(test):2) \
+               $(foreach test,$(TB_CDR_AFE),$(test):1 $(test):2) \
+               tb_loop_latency_afe1:3 tb_loop_latency_afe8:4 \
                tb_manual_steps:4 tb_loop_latency:3 tb_loop_latency:4 tb_step_half_ui:1 \
                tb_close_words:3 \
                $(foreach seed,1 2 3 4 5 6 7 8,tb_random:$(seed)) \
@@ -42,7 +51,16 @@ TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_loss_channel:1 tb_loss_channel:2 \
                 $(foreach seed,$(TB_LOCK_SEEDS),tb_lock_plus:$(seed) tb_lock_minus:$(seed)) \
                 tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 \
-                tb_loop_latency:1 tb_loop_latency:4
+                tb_loop_latency:1 tb_loop_latency:4 \
+                tb_slip_after_dp_reset:3 tb_slip_after_dp_reset:4 \
+                tb_slip_after_rst_n:3 tb_slip_after_rst_n:4 \
+                tb_apply_equalizer:3 tb_apply_equalizer:4 \
+                tb_loop_latency_afe1:1 tb_loop_latency_afe1:4 \
+                tb_loop_latency_afe8:1 tb_loop_latency_afe8:4 \
+                tb_wrap_full_scale_afe1:3 tb_wrap_full_scale_afe8:4 \
+                tb_slip_after_dp_reset_afe8:4 tb_slip_after_rst_n_afe1:3 \
+                tb_lock_plus_afe1:1 tb_lock_minus_afe1:2 \
+                $(foreach seed,$(TB_LOCK_SEEDS),tb_lock_plus_afe8:$(seed) tb_lock_minus_afe8:$(seed))
 
 # ----------------------------------------------------------------------------
 # Simulator, at 16 symbols
