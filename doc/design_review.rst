@@ -222,3 +222,49 @@ with a loop simulation of its own. The table below keeps its findings.
      - The specification says that the budget assumes 2
      - No test (the loop keeps 56 degrees of margin at 18 clocks in the loop
        simulation)
+
+3 Second review of the plan
+===========================
+
+A second reading of the plan against the requirements found three cases. Each
+is kept below with what the design does about it and the test that shows it.
+
+.. list-table:: Findings of the second review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Units that pick up new settings as words enter them would judge the
+       two words still in the FFE with the new ``h1`` and the old taps, so one
+       APPLY that moves the equalization between the FFE and the DFE corrupts
+       about two words
+     - High
+     - The ingress stamps the whole active set on every word and every later
+       unit uses the copy that travels with its word (section 6.1 of the
+       specification), so one APPLY takes effect on one word boundary
+     - ``tb_apply_equalizer`` (48 applies of two correct equalizations under
+       traffic, zero PRBS errors required, at 16 and 128 symbols)
+   * - S2
+     - With adaptation frozen at a value away from its register, an APPLY
+       made for another field would restore the register value, and a field
+       that software writes on purpose might never reach the datapath
+     - Medium
+     - An APPLY copies a field only when its register was written since the
+       previous APPLY and its adaptation is off, and never touches an enabled
+       field (section 6.1)
+     - Adaptation tests against the model
+   * - S3
+     - A reset that restarts the slip tracker from the code alone, while the
+       AFE keeps an unwrapped phase above 127, misses the next forward slip
+       and a duplicate symbol reaches the FEC
+     - High
+     - The tracker keeps ``u`` through a datapath reset, and ``rst_n`` sets
+       ``u`` to 0 in both the block and the AFE, which also restarts from
+       code 0 (sections 3 and 4.3)
+     - ``tb_slip_after_dp_reset`` and ``tb_slip_after_rst_n`` (``u`` taken to
+       150 before the reset, then past 192, at AFE latencies 1, 2 and 8)
