@@ -641,7 +641,11 @@ A ``HIST_CTRL.CLEAR`` that lands at edge ``E`` stops new samples from edge
 in flight, writes zero to RAM word ``w`` of every RAM at edge ``C + w`` for
 ``w = 0 .. 127``, and samples may enter again from edge ``C + 128``.
 ``HIST_STATUS.BUSY`` is 1 while a sample is in flight or a clear is pending or
-running.
+running. ``rst_n`` leaves a clear pending, which starts at the first edge ``C``
+at which an APB transfer can land after the reset, so every bin reads 0 after
+it and ``BUSY`` reads 1 for the transfers that land at edges ``C`` to ``C +
+127``. A datapath reset restarts the slot count ``q`` and keeps the bins and
+the samples in flight.
 
 Bin ``b`` reads at offset ``0x1000 + 4b``. A read is served while ``RUN`` is 0
 and ``BUSY`` is 0. It holds ``pready`` low for one clock of its access phase
@@ -738,7 +742,8 @@ flight. The counters themselves and the snapshot are kept.
 8.1 Access
 ----------
 
-The APB4 slave answers every transfer in its access phase with no wait state.
+The APB4 slave answers every transfer in its access phase with no wait state,
+except the histogram bin reads of section 6.11, which take one.
 ``paddr[1:0]`` and ``pprot`` are ignored, and ``pstrb`` selects the bytes that
 a write changes. ``prdata`` is 0 except for reads of mapped registers.
 Reserved bits read 0 and ignore writes. ``pslverr`` is raised, and the write
