@@ -1014,8 +1014,8 @@ the same names.
    * - 0x144
      - ``HIST_STATUS``
      - RO
-     - 0
-     - [0] ``BUSY``
+     - 0x00000001
+     - [0] ``BUSY``, 0 once the clear after reset ends
    * - 0x1000 + 4b
      - ``HIST[b]``
      - RO
