@@ -31,6 +31,77 @@ module fr_ffe
 
   typedef logic signed [ACC_W-1:0] acc_t;
 
+  // Radix-4 digits of a tap, and the rows of one filter sum: a partial product
+  // for every digit, the correction row and the constant row
+  localparam int DIGITS = COEF_W / 2;
+  localparam int LAST_DIGIT = DIGITS - 1;
+  localparam int PRODUCT_ROWS = FFE_TAPS * DIGITS;
+  localparam int CORRECTION_ROW = PRODUCT_ROWS;
+  localparam int CONSTANT_ROW = PRODUCT_ROWS + 1;
+  localparam int ROWS = CONSTANT_ROW + 1;
+  localparam int TAP_COUNT_W = $clog2(FFE_TAPS + 1);
+
+  typedef acc_t [ROWS-1:0] rows_t;
+
+  // --------------------------------------------------------------------------
+  // Carry-save tree
+  // --------------------------------------------------------------------------
+  // Every level passes its rows three at a time through full adders, and the
+  // rows left over go down unchanged. Stage 1 takes the tree down to HELD_ROWS
+  // rows, and stage 2 takes the last LATE_LEVELS levels ahead of its add. The
+  // late levels leave stage 1 room for the cursor select, whose select lines
+  // and samples fan out widely.
+  function automatic int rows_after(input int levels);
+    rows_after = ROWS;
+    for (int level = 0; level < levels; level++) begin
+      rows_after -= rows_after / 3;
+    end
+  endfunction
+
+  function automatic int tree_levels();
+    int count;
+    count       = ROWS;
+    tree_levels = 0;
+    while (count > 2) begin
+      count -= count / 3;
+      tree_levels++;
+    end
+  endfunction
+
+  localparam int TREE_LEVELS = tree_levels();
+  localparam int LATE_LEVELS = 2;
+  localparam int EARLY_LEVELS = TREE_LEVELS - LATE_LEVELS;
+  localparam int HELD_ROWS = rows_after(EARLY_LEVELS);
+
+  typedef acc_t [HELD_ROWS-1:0] held_rows_t;
+  typedef acc_t [1:0] pair_t;
+
+  function automatic rows_t compress(input rows_t rows, input int first_level, input int end_level);
+    compress = rows;
+    for (int level = first_level; level < end_level; level++) begin
+      rows_t next_rows;
+      int    count;
+      int    groups;
+      count     = rows_after(level);
+      groups    = count / 3;
+      next_rows = '0;
+      for (int group = 0; group < groups; group++) begin
+        acc_t first;
+        acc_t second;
+        acc_t third;
+        first                = compress[3*group];
+        second               = compress[3*group+1];
+        third                = compress[3*group+2];
+        next_rows[2*group]   = first ^ second ^ third;
+        next_rows[2*group+1] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      for (int row = 3 * groups; row < count; row++) begin
+        next_rows[row-groups] = compress[row];
+      end
+      compress = next_rows;
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Sample history
   // --------------------------------------------------------------------------
@@ -48,30 +119,30 @@ module fr_ffe
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: half sums at every cursor position
+  // Stage 1: cursor select, products and the early tree levels
   // --------------------------------------------------------------------------
-  // The sums are formed at all WINDOW positions, as two half sums of four taps
-  // each, and stage 2 adds the halves and picks the cursor position. Eight
-  // products, the cursor select and the final add did not fit in one cycle.
-  localparam int HALF_TAPS = FFE_TAPS / 2;
+  // The cursor of the word moves the samples once, ahead of the products, so
+  // the products are formed at SYMBOLS positions and stage 2 has no select.
+  logic [WINDOW-1:0][SAMPLE_W-1:0] window;
 
-  typedef struct packed {
-    acc_t early;
-    acc_t late;
-  } half_sums_t;
+  always_comb begin
+    for (int index = 0; index < WINDOW; index++) begin
+      window[index] = span[index+int'(in_cfg.ffe_cursor)];
+    end
+  end
 
   // Radix-4 digits of the taps
   // The taps are recoded, not the samples, so that a sample only selects
   // among ready multiples and no recoding sits on the data path.
-  localparam int DIGITS = COEF_W / 2;
-
   typedef struct packed {
     logic negative;
     logic one;
     logic two;
   } digit_t;
 
-  digit_t [FFE_TAPS-1:0][DIGITS-1:0] digit;
+  digit_t [   FFE_TAPS-1:0][DIGITS-1:0] digit;
+  logic   [   FFE_TAPS-1:0][DIGITS-1:0] below_negative;
+  logic   [TAP_COUNT_W-1:0]             last_negatives;
 
   always_comb begin
     for (int tap = 0; tap < FFE_TAPS; tap++) begin
@@ -87,59 +158,92 @@ module fr_ffe
     end
   end
 
-  // A negative digit takes the one's complement, and its +1 goes into the
-  // constant row.
+  // The +1 of a last digit has no free bit to ride in, so the correction row
+  // holds the count of negative last digits.
+  always_comb begin
+    last_negatives = '0;
+    for (int tap = 0; tap < FFE_TAPS; tap++) begin
+      below_negative[tap][0] = 1'b0;
+      for (int index = 1; index < DIGITS; index++) begin
+        below_negative[tap][index] = digit[tap][index-1].negative;
+      end
+      last_negatives += TAP_COUNT_W'(digit[tap][LAST_DIGIT].negative);
+    end
+  end
+
+  // Partial products
+  // A negative digit takes the one's complement of its multiple, and its +1
+  // rides in the free low bits of the next digit's row. The rows are not sign
+  // extended. The sign bit is inverted instead, and the constant row takes
+  // away its weight, which keeps a row to MULTIPLE_W bits.
+  localparam int MULTIPLE_W = SAMPLE_W + 1;
+
+  typedef logic [MULTIPLE_W-1:0] multiple_t;
+
   function automatic acc_t partial_product(input logic [SAMPLE_W-1:0] sample, input digit_t code,
-                                           input int index);
-    acc_t magnitude;
-    magnitude = '0;
+                                           input logic below, input int index);
+    multiple_t multiple;
+    multiple = '0;
     if (code.one) begin
-      magnitude = acc_t'($signed(sample));
+      multiple = {sample[SAMPLE_W-1], sample};
     end else if (code.two) begin
-      magnitude = acc_t'($signed(sample)) << 1;
+      multiple = {sample, 1'b0};
     end
     if (code.negative) begin
-      magnitude = ~magnitude;
+      multiple = ~multiple;
     end
-    partial_product = magnitude << (2 * index);
+    multiple[MULTIPLE_W-1] = !multiple[MULTIPLE_W-1];
+    partial_product = acc_t'(multiple) << (2 * index);
+    if (index > 0) begin
+      partial_product[2*index-2] = below;
+    end
   endfunction
 
-  // Rounding half and digit corrections
-  // The rounding half enters the first half sum, so stage 2 has no third
-  // operand.
-  acc_t constant_row;
+  // Constant row
+  // The rounding half and the sign weights depend on the shift alone, so the
+  // row is read from a table and costs no add.
+  localparam int SHIFTS = 2 ** FFE_SHIFT_W;
 
-  always_comb begin
-    constant_row = (in_cfg.ffe_shift == '0) ? '0 : acc_t'(1) << (in_cfg.ffe_shift - 1'b1);
+  typedef acc_t [SHIFTS-1:0] shift_table_t;
+
+  function automatic shift_table_t constant_table();
+    acc_t sign_weights;
+    sign_weights = '0;
     for (int tap = 0; tap < FFE_TAPS; tap++) begin
       for (int index = 0; index < DIGITS; index++) begin
-        constant_row += acc_t'(digit[tap][index].negative) << (2 * index);
+        sign_weights -= acc_t'(1) << (MULTIPLE_W - 1 + 2 * index);
       end
     end
-  end
+    for (int shift_value = 0; shift_value < SHIFTS; shift_value++) begin
+      constant_table[shift_value] = sign_weights;
+      if (shift_value > 0) begin
+        constant_table[shift_value] += acc_t'(1) << (shift_value - 1);
+      end
+    end
+  endfunction
 
-  half_sums_t [WINDOW-1:0] position_sum_next;
+  localparam shift_table_t CONSTANTS = constant_table();
+
+  held_rows_t [SYMBOLS-1:0] held_next;
 
   always_comb begin
-    for (int position = 0; position < WINDOW; position++) begin
-      position_sum_next[position].early = constant_row;
-      position_sum_next[position].late  = '0;
-      for (int tap = 0; tap < HALF_TAPS; tap++) begin
+    for (int slot = 0; slot < SYMBOLS; slot++) begin
+      rows_t rows;
+      for (int tap = 0; tap < FFE_TAPS; tap++) begin
         for (int index = 0; index < DIGITS; index++) begin
-          position_sum_next[position].early += partial_product(
-              span[position+REACH-tap], digit[tap][index], index
-          );
-          position_sum_next[position].late += partial_product(
-              span[position+REACH-tap-HALF_TAPS], digit[tap+HALF_TAPS][index], index
-          );
+          rows[tap*DIGITS+index] = partial_product(window[slot+REACH-tap], digit[tap][index],
+                                                   below_negative[tap][index], index);
         end
       end
+      rows[CORRECTION_ROW] = acc_t'(last_negatives) << (2 * LAST_DIGIT);
+      rows[CONSTANT_ROW]   = CONSTANTS[in_cfg.ffe_shift];
+      held_next[slot]      = held_rows_t'(compress(rows, 0, EARLY_LEVELS));
     end
   end
 
-  logic                    acc_valid;
-  fr_dp_cfg_t              acc_cfg;
-  half_sums_t [WINDOW-1:0] position_sum;
+  logic                     acc_valid;
+  fr_dp_cfg_t               acc_cfg;
+  held_rows_t [SYMBOLS-1:0] held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,54 +255,56 @@ module fr_ffe
     end
   end
 
-  // The sums and output samples carry no reset, because a valid bit marks
+  // The rows and output samples carry no reset, because a valid bit marks
   // every word they hold.
   always_ff @(posedge clk) begin
-    position_sum <= position_sum_next;
+    held <= held_next;
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: final add, cursor select, shift and saturate
+  // Stage 2: late tree levels, final add, shift and saturate
   // --------------------------------------------------------------------------
-  // The halves are added by the parallel-prefix adder of the package.
-
+  // The last two rows are added by the parallel-prefix adder of the package.
+  // Saturation is found on the sum under a mask of the shift, beside the shift
+  // rather than behind it.
   logic         [FFE_SHIFT_W-1:0] shift;
-  acc_t         [     WINDOW-1:0] position_total;
+  acc_t                           fit_mask;
   acc_t         [    SYMBOLS-1:0] acc;
   sample_word_t                   sample_next;
   logic         [    SYMBOLS-1:0] saturated;
   logic         [    SYMBOLS-1:0] sat_flags;
   logic         [BIT_COUNT_W-1:0] sat_count_next;
 
-  assign shift = acc_cfg.ffe_shift;
+  assign shift    = acc_cfg.ffe_shift;
+  assign fit_mask = {ACC_W{1'b1}} << (SAMPLE_W - 1 + int'(shift));
 
   always_comb begin
-    for (int position = 0; position < WINDOW; position++) begin
-      position_total[position] = acc_t'(prefix_add(PREFIX_W'(position_sum[position].early),
-                                                   PREFIX_W'(position_sum[position].late)));
+    for (int slot = 0; slot < SYMBOLS; slot++) begin
+      rows_t rows;
+      pair_t pair;
+      rows                = '0;
+      rows[HELD_ROWS-1:0] = held[slot];
+      pair                = pair_t'(compress(rows, EARLY_LEVELS, TREE_LEVELS));
+      acc[slot]           = acc_t'(prefix_add(PREFIX_W'(pair[0]), PREFIX_W'(pair[1])));
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < SYMBOLS; slot++) begin
-      acc[slot] = position_total[slot+int'(acc_cfg.ffe_cursor)];
-    end
-  end
+      logic [SAMPLE_W-1:0] rounded;
+      logic                all_ones;
+      logic                all_zeros;
 
-  always_comb begin
-    for (int slot = 0; slot < SYMBOLS; slot++) begin
-      acc_t rounded;
-      logic [ACC_W-SAMPLE_W:0] upper;
+      rounded         = SAMPLE_W'(acc[slot] >>> shift);
 
-      rounded = acc[slot] >>> shift;
-
-      // Fits when the dropped bits all equal the new sign bit
-      upper = rounded[ACC_W-1:SAMPLE_W-1];
-      saturated[slot] = (upper != '0) && (upper != '1);
+      // Fits when the bits from the new sign bit up all equal the sign
+      all_ones        = &(acc[slot] | ~fit_mask);
+      all_zeros       = !(|(acc[slot] & fit_mask));
+      saturated[slot] = !all_ones && !all_zeros;
 
       if (!saturated[slot]) begin
-        sample_next[slot] = rounded[SAMPLE_W-1:0];
-      end else if (rounded[ACC_W-1]) begin
+        sample_next[slot] = rounded;
+      end else if (acc[slot][ACC_W-1]) begin
         sample_next[slot] = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
       end else begin
         sample_next[slot] = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
@@ -280,15 +386,15 @@ module fr_ffe
   a_count_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !out_valid |=> out_sat_count == '0);
 
-  // The recoded half sums add up to the plain filter sum plus the rounding half
-  function automatic acc_t [WINDOW-1:0] reference_total(
+  // The tree and the add give the plain filter sum plus the rounding half
+  function automatic acc_t [SYMBOLS-1:0] reference_total(
       input logic [SPAN-1:0][SAMPLE_W-1:0] samples, input logic [FFE_TAPS-1:0][COEF_W-1:0] taps,
-      input logic [FFE_SHIFT_W-1:0] shift_value);
-    for (int position = 0; position < WINDOW; position++) begin
-      reference_total[position] = (shift_value == '0) ? '0 : acc_t'(1) << (shift_value - 1'b1);
+      input logic [FFE_SHIFT_W-1:0] shift_value, input logic [CURSOR_W-1:0] cursor);
+    for (int slot = 0; slot < SYMBOLS; slot++) begin
+      reference_total[slot] = (shift_value == '0) ? '0 : acc_t'(1) << (shift_value - 1'b1);
       for (int tap = 0; tap < FFE_TAPS; tap++) begin
-        reference_total[position] +=
-            ACC_W'($signed(taps[tap]) * $signed(samples[position+REACH-tap]));
+        reference_total[slot] +=
+            ACC_W'($signed(taps[tap]) * $signed(samples[slot+int'(cursor)+REACH-tap]));
       end
     end
   endfunction
@@ -300,9 +406,8 @@ module fr_ffe
   end
 
   a_sums_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid |-> position_total == reference_total(
-      span_at_sum, acc_cfg.ffe_tap, acc_cfg.ffe_shift
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc == reference_total(
+      span_at_sum, acc_cfg.ffe_tap, acc_cfg.ffe_shift, acc_cfg.ffe_cursor
   ));
 `endif
 
