@@ -610,8 +610,11 @@ Timing. The update from the sample of the ADC word captured at edge ``t``
 lands in the active set at edge ``t+9`` (``ADAPT_LATENCY``), all of its values
 at that one edge, and acts from the ADC word captured at ``t+12`` like an
 APPLY. A value adapts at edge ``E`` when ``ADAPT_CTRL`` as it stood before
-``E`` enables it, and the freeze of tap ``p-1`` follows ``CDR_CTRL.LOOP`` in
-the same way. While a value is disabled its accumulator follows the live
+``E`` enables it, and the step fields of ``ADAPT_STEP`` and the freeze of tap
+``p-1`` (by ``CDR_CTRL.LOOP``) are taken in the same way. The cursor and the
+frozen tap of the sampled word count as enabled when their ``TAP_EN`` bit is
+1, so they take no update, keep their accumulator fraction, and are not
+copied by an APPLY. While a value is disabled its accumulator follows the live
 value with a zero fraction, so a write that sets the enable and lands at edge
 ``E`` starts the accumulator from the live value, and the first update can
 land at ``E+1``. A write that clears the enable at ``E`` still takes an update
