@@ -31,18 +31,60 @@ module fr_counters
   // --------------------------------------------------------------------------
   // Saturating adds
   // --------------------------------------------------------------------------
-  // The carry out of the add is the overflow flag, so saturation costs one
-  // select after the adder and no compare.
+  // The increment is narrow, so only the low bits take a real add. The upper
+  // bits are incremented by its carry through a log-depth AND prefix, because
+  // synthesis built the whole sum as a ripple chain. The carry out of the top
+  // is the overflow flag, so saturation costs one select and no compare.
+  localparam int LOW_W = BIT_COUNT_W;
+  localparam int UPPER_W = BITS_COUNT_W - LOW_W;
+
+  typedef logic [UPPER_W-1:0] upper_t;
+
+  // Bit i of the result is the AND of bits i down to 0
+  function automatic upper_t and_prefix(input upper_t bits);
+    upper_t prefix;
+    upper_t next;
+    prefix = bits;
+    for (int distance = 1; distance < UPPER_W; distance *= 2) begin
+      next = prefix;
+      for (int bit_index = distance; bit_index < UPPER_W; bit_index++) begin
+        next[bit_index] = prefix[bit_index] & prefix[bit_index-distance];
+      end
+      prefix = next;
+    end
+    return prefix;
+  endfunction
+
+  // Saturating add at width, with the bits above width zero
+  function automatic bits_count_t add_saturating(input bits_count_t value,
+                                                 input increment_t increment, input int width);
+    logic   [LOW_W:0] low_sum;
+    upper_t           upper;
+    upper_t           ones_below;
+    upper_t           carry_in;
+    bits_count_t      sum;
+    logic             overflow;
+    low_sum = {1'b0, value[LOW_W-1:0]} + (LOW_W + 1)'(increment);
+    upper   = value[BITS_COUNT_W-1:LOW_W];
+    for (int bit_index = width - LOW_W; bit_index < UPPER_W; bit_index++) begin
+      upper[bit_index] = 1'b1;
+    end
+    ones_below = and_prefix(upper);
+    carry_in   = {ones_below[UPPER_W-2:0], 1'b1} & {UPPER_W{low_sum[LOW_W]}};
+    overflow   = low_sum[LOW_W] & ones_below[width-LOW_W-1];
+    sum        = {upper ^ carry_in, low_sum[LOW_W-1:0]};
+    for (int bit_index = width; bit_index < BITS_COUNT_W; bit_index++) begin
+      sum[bit_index] = 1'b0;
+    end
+    return overflow ? bits_count_t'((bits_count_t'(1) << width) - 1) : sum;
+  endfunction
+
   function automatic count_t add_count(input count_t value, input increment_t increment);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, value} + (COUNT_W + 1)'(increment);
-    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+    return count_t'(add_saturating(bits_count_t'(value), increment, COUNT_W));
   endfunction
 
   function automatic bits_count_t add_bits(input bits_count_t value, input increment_t increment);
-    logic [BITS_COUNT_W:0] sum;
-    sum = {1'b0, value} + (BITS_COUNT_W + 1)'(increment);
-    return sum[BITS_COUNT_W] ? '1 : sum[BITS_COUNT_W-1:0];
+    return add_saturating(value, increment, BITS_COUNT_W);
   endfunction
 
   // --------------------------------------------------------------------------
