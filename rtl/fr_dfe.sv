@@ -11,6 +11,10 @@ module fr_dfe
     input  logic           in_valid,
     input  sample_word_t   in_data,
     input  fr_dp_cfg_t     in_cfg,
+    // Only the slicer fields of the next word's settings are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fr_dp_cfg_t     in_next_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic           out_valid,
     output decision_word_t out_decision,
     output z_word_t        out_z,
@@ -34,25 +38,39 @@ module fr_dfe
   // --------------------------------------------------------------------------
   // Per-word thresholds
   // --------------------------------------------------------------------------
-  logic signed [COEF_W-1:0] h1;
-  threshold_t               post_cursor      [    STATES];
-  threshold_t               shifted_threshold[THRESHOLDS] [STATES];
+  // The thresholds are formed from in_next_cfg, which leads in_cfg by one
+  // clock, and registered as their word arrives, so the comparators start from
+  // a register. in_cfg must repeat what in_next_cfg gave one clock before.
+  threshold_t post_cursor_next [    STATES];
+  threshold_t threshold_next   [THRESHOLDS] [STATES];
+  threshold_t post_cursor      [    STATES];
+  threshold_t shifted_threshold[THRESHOLDS] [STATES];
 
   // Each shifted threshold is formed as one sum ahead of the shift, because
-  // 128 * t_j is a multiple of 128 and passes round_7 unchanged.
+  // 128 * t_j is a multiple of 128 and passes round_7 unchanged. In NRZ all
+  // three take T(1, s), so the count of comparisons is 0 or 3 and the slicer
+  // needs no mode select.
   always_comb begin
-    sum_t product;
-    sum_t threshold_sum;
-    h1 = in_cfg.dfe_h1;
+    logic signed [COEF_W-1:0] h1;
+    sum_t                     product;
+    sum_t                     threshold_sum;
+    int                       source;
+    h1 = in_next_cfg.dfe_h1;
     for (int state = 0; state < STATES; state++) begin
       product = sum_t'(h1) * sum_t'(level_of(decision_t'(state)));
-      post_cursor[state] = threshold_t'((product + sum_t'(ROUND_HALF)) >>> H1_FRAC);
+      post_cursor_next[state] = threshold_t'((product + sum_t'(ROUND_HALF)) >>> H1_FRAC);
       for (int index = 0; index < THRESHOLDS; index++) begin
-        threshold_sum = (sum_t'($signed(in_cfg.thresh[index])) <<< H1_FRAC) + product +
+        source = in_next_cfg.mode.nrz ? NRZ_THRESHOLD : index;
+        threshold_sum = (sum_t'($signed(in_next_cfg.thresh[source])) <<< H1_FRAC) + product +
             sum_t'(ROUND_HALF);
-        shifted_threshold[index][state] = threshold_t'(threshold_sum >>> H1_FRAC);
+        threshold_next[index][state] = threshold_t'(threshold_sum >>> H1_FRAC);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    post_cursor       <= post_cursor_next;
+    shifted_threshold <= threshold_next;
   end
 
   // --------------------------------------------------------------------------
@@ -69,12 +87,8 @@ module fr_dfe
         for (int index = 0; index < THRESHOLDS; index++) begin
           above[index] = sample >= shifted_threshold[index][state];
         end
-        if (in_cfg.mode.nrz) begin
-          symbol_map[symbol][state] = {2{above[NRZ_THRESHOLD]}};
-        end else begin
-          symbol_map[symbol][state] = decision_t'(above[0]) + decision_t'(above[1])
-              + decision_t'(above[2]);
-        end
+        symbol_map[symbol][state] = decision_t'(above[0]) + decision_t'(above[1]) +
+            decision_t'(above[2]);
       end
     end
   end
@@ -219,6 +233,15 @@ module fr_dfe
   a_carry_taken :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid |=> carry == $past(
       decision[SYMBOLS-1]
+  ));
+
+  a_next_cfg_leads :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_cfg.mode.nrz == $past(
+      in_next_cfg.mode.nrz
+  ) && in_cfg.dfe_h1 == $past(
+      in_next_cfg.dfe_h1
+  ) && in_cfg.thresh == $past(
+      in_next_cfg.thresh
   ));
 
   a_error_from_z :

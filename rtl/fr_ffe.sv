@@ -14,6 +14,7 @@ module fr_ffe
     output logic                           out_valid,
     output sample_word_t                   out_data,
     output fr_dp_cfg_t                     out_cfg,
+    output fr_dp_cfg_t                     out_next_cfg,
     output logic         [BIT_COUNT_W-1:0] out_sat_count
 );
 
@@ -254,6 +255,9 @@ module fr_ffe
       acc_cfg   <= in_cfg;
     end
   end
+
+  // The DFE forms its thresholds from the settings of the word in stage 2
+  assign out_next_cfg = acc_cfg;
 
   // The rows and output samples carry no reset, because a valid bit marks
   // every word they hold.

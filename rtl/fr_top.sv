@@ -104,6 +104,7 @@ module fr_top
   logic                           ffe_valid;
   sample_word_t                   ffe_data;
   fr_dp_cfg_t                     ffe_cfg;
+  fr_dp_cfg_t                     ffe_next_cfg;
   logic         [BIT_COUNT_W-1:0] ffe_sat_count;
 
   fr_ffe u_ffe (
@@ -115,6 +116,7 @@ module fr_top
       .out_valid    (ffe_valid),
       .out_data     (ffe_data),
       .out_cfg      (ffe_cfg),
+      .out_next_cfg (ffe_next_cfg),
       .out_sat_count(ffe_sat_count)
   );
 
@@ -133,6 +135,7 @@ module fr_top
       .in_valid    (ffe_valid),
       .in_data     (ffe_data),
       .in_cfg      (ffe_cfg),
+      .in_next_cfg (ffe_next_cfg),
       .out_valid   (dfe_valid),
       .out_decision(dfe_decision),
       .out_z       (dfe_z),

@@ -18,6 +18,7 @@ module tb_dfe_datapath #(
   logic           in_valid;
   sample_word_t   in_data;
   fr_dp_cfg_t     in_cfg;
+  fr_dp_cfg_t     in_next_cfg;
   logic           out_valid;
   decision_word_t out_decision;
   z_word_t        out_z;
@@ -30,6 +31,7 @@ module tb_dfe_datapath #(
       .in_valid    (in_valid),
       .in_data     (in_data),
       .in_cfg      (in_cfg),
+      .in_next_cfg (in_next_cfg),
       .out_valid   (out_valid),
       .out_decision(out_decision),
       .out_z       (out_z),
@@ -208,13 +210,25 @@ module tb_dfe_datapath #(
     end
   endfunction
 
+  // The bench stands in for the last FFE stage, so a word shows its settings
+  // on in_next_cfg one clock before it reaches the other inputs.
+  logic         staged_reset_n = 1'b0;
+  logic         staged_valid = 1'b0;
+  sample_word_t staged_data = '0;
+  fr_dp_cfg_t   staged_cfg = '0;
+
   task automatic drive(input logic reset_n, input logic valid, input sample_word_t data,
                        input fr_dp_cfg_t cfg);
     @(negedge clk);
-    rst_n    = reset_n;
-    in_valid = valid;
-    in_data  = data;
-    in_cfg   = cfg;
+    rst_n          = staged_reset_n;
+    in_valid       = staged_valid;
+    in_data        = staged_data;
+    in_cfg         = staged_cfg;
+    in_next_cfg    = cfg;
+    staged_reset_n = reset_n;
+    staged_valid   = valid;
+    staged_data    = data;
+    staged_cfg     = cfg;
   endtask
 
   task automatic drive_bubble();
@@ -230,12 +244,13 @@ module tb_dfe_datapath #(
     sample_word_t data;
     fr_dp_cfg_t   cfg;
     int           words;
-    done     = 1'b0;
-    errors   = 0;
-    rst_n    = 1'b0;
-    in_valid = 1'b0;
-    in_data  = '0;
-    in_cfg   = '0;
+    done        = 1'b0;
+    errors      = 0;
+    rst_n       = 1'b0;
+    in_valid    = 1'b0;
+    in_data     = '0;
+    in_cfg      = '0;
+    in_next_cfg = '0;
 
     // Reset with traffic on the input
     repeat (3) drive(1'b0, 1'b1, sample_word_t'({SYMBOLS{next_random()}}), random_cfg());
