@@ -3,6 +3,7 @@
 # Lint, tests, elaboration, proofs and synthesis of Finfoot-RX
 # ============================================================================
 
+SHELL     := /bin/bash
 TOP       := fr_top
 BUILD     := build
 SIZES     := 128 16
@@ -135,6 +136,14 @@ RECORD = record() { \
            printf '  %-40s %s\n' "$$label" $$result; \
          }
 
+# slot: waits until fewer than JOBS runs are in the background, so that the
+# runs of a list share the cores. Each list ends with a wait.
+SLOT = running=0; \
+       slot() { \
+         if [ $$running -ge $(JOBS) ]; then wait -n; running=$$((running - 1)); fi; \
+         running=$$((running + 1)); \
+       }
+
 # build LABEL COMMAND..: a build that its tests need. A failed build is shown
 # with its log, and its tests then fail for want of the binary.
 BUILD_STEP = build() { \
@@ -188,13 +197,14 @@ test-unit:
 # C-only target programs of the model
 test-model:
 	@echo "model targets"
-	@$(RECORD); $(BUILD_STEP); \
+	@$(RECORD); $(BUILD_STEP); $(SLOT); \
 	for target in $(TARGETS); do \
 	  rm -f $(MODEL_DIR)/$$target; \
 	  build $$target $(CC) $(CFLAGS) $(addprefix -I,$(C_INCLUDES)) \
 	    -o $(MODEL_DIR)/$$target dv/model/$$target.c $(MODEL_LIB) -lm; \
-	  record model/$$target '' $(MODEL_DIR)/$$target; \
-	done
+	  slot; record model/$$target '' $(MODEL_DIR)/$$target & \
+	done; \
+	wait
 
 # Top-level testbench in Verilator
 # Verilator takes a seed of 0 as a request for a fresh one, so the seeds of the
@@ -206,12 +216,14 @@ test-tb:
 	  record tb$(TB_SIZE)/TB_TESTS_$(TB_SIZE) '' false; \
 	  exit 0; \
 	fi; \
+	$(SLOT); \
 	for word in $(TB_WORDS); do \
 	  name=$${word%%:*}; seed=$${word##*:}; \
-	  record tb$(TB_SIZE)/$$word "TEST PASSED $$name $$seed" \
+	  slot; record tb$(TB_SIZE)/$$word "TEST PASSED $$name $$seed" \
 	    $(BUILD)/tb$(TB_SIZE)/Vtb $(call TB_RUN_ARGS,$$name,$$seed) \
-	    +verilator+seed+$$seed +verilator+rand+reset+2; \
-	done
+	    +verilator+seed+$$seed +verilator+rand+reset+2 & \
+	done; \
+	wait
 
 # Top-level testbench in the simulator, at 16 symbols
 test-sim:
