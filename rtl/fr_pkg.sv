@@ -59,6 +59,30 @@ package fr_pkg;
   localparam int AFE_LAT_MAX = 8;
   localparam int CLOSE_WORDS_W = 4;
 
+  // MLSE
+  localparam int MLSE_BLOCK = 16;
+  localparam int MLSE_WARMUP = 16;
+  localparam int MLSE_LOOKAHEAD = 12;
+  localparam int MLSE_STEPS = MLSE_WARMUP + MLSE_BLOCK + MLSE_LOOKAHEAD;
+  localparam int MLSE_STATES = 4;
+  localparam int METRIC_W = 16;
+  localparam int BRANCH_W = 15;
+  localparam int SQUARE_W = 12;
+  localparam int SPREAD_BOUND = 12288;
+
+  // Detector delay in valid words, equal for the slicer and the MLSE
+  localparam int DETECT_WORDS = 52;
+
+  // Adaptation
+  localparam int LEVELS = 4;
+  localparam int ADAPT_FRAC = 8;
+  localparam int STEP_W = 4;
+
+  // Histogram
+  localparam int HIST_BINS = 1024;
+  localparam int HIST_BIN_W = 32;
+  localparam int HIST_BIN_IDX_W = $clog2(HIST_BINS);
+
 
   // Levels at the FFE output, in the order of the decision index
   localparam int LEVEL_UNIT = 24;
@@ -110,7 +134,34 @@ package fr_pkg;
     logic [CURSOR_W-1:0]                 ffe_cursor;
     logic [COEF_W-1:0]                   dfe_h1;
     logic [THRESHOLDS-1:0][SAMPLE_W-1:0] thresh;
+    logic [COEF_W-1:0]                   mlse_a;
   } fr_dp_cfg_t;
+
+  // Values that the adaptation owns while enabled, and their enables
+  typedef struct packed {
+    logic [FFE_TAPS-1:0][COEF_W-1:0]     ffe_tap;
+    logic [COEF_W-1:0]                   dfe_h1;
+    logic [COEF_W-1:0]                   mlse_a;
+    logic [THRESHOLDS-1:0][SAMPLE_W-1:0] thresh;
+    logic [LEVELS-1:0][SAMPLE_W-1:0]     level;
+    logic [GAIN_W-1:0]                   agc_gain;
+  } fr_adapt_set_t;
+
+  typedef struct packed {
+    logic [FFE_TAPS-1:0] tap;
+    logic                h1;
+    logic                a;
+    logic                level;
+    logic                agc;
+  } fr_adapt_en_t;
+
+  typedef struct packed {
+    logic [STEP_W-1:0] tap;
+    logic [STEP_W-1:0] h1;
+    logic [STEP_W-1:0] a;
+    logic [STEP_W-1:0] level;
+    logic [STEP_W-1:0] agc;
+  } fr_adapt_step_t;
 
   // The one configuration struct: the active datapath set plus the settings
   // that act when written
@@ -131,10 +182,17 @@ package fr_pkg;
     logic [ACQ_CLOCKS_W-1:0]  cdr_acq_clocks;
     logic [AFE_LAT_W-1:0]     afe_latency;
     logic [CLOSE_WORDS_W-1:0] cdr_close_words;
+    logic [LEVELS-1:0][SAMPLE_W-1:0] level;
+    fr_adapt_en_t             adapt_en;
+    fr_adapt_step_t           adapt_step;
+    logic                     hist_run;
   } fr_cfg_t;
 
   // Single-clock commands from the register file
-  typedef struct packed {logic prbs_reseed;} fr_cmd_t;
+  typedef struct packed {
+    logic prbs_reseed;
+    logic hist_clear;
+  } fr_cmd_t;
 
   // Status seen by the register file
   typedef struct packed {
@@ -143,6 +201,7 @@ package fr_pkg;
     logic               cdr_locked;
     logic [PHASE_W-1:0] cdr_phase;
     logic [FREQ_W-1:0]  cdr_freq;
+    logic               hist_busy;
   } fr_status_t;
 
   // Counter increments, each landing at the edge the specification names
@@ -156,6 +215,17 @@ package fr_pkg;
     logic                   slip_backward;
     logic                   dropped;
   } fr_count_inc_t;
+
+  // Histogram bin reads forwarded by the register file
+  typedef struct packed {
+    logic                      valid;
+    logic [HIST_BIN_IDX_W-1:0] bin;
+  } fr_hist_read_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [HIST_BIN_W-1:0] data;
+  } fr_hist_data_t;
 
   // --------------------------------------------------------------------------
   // APB4
