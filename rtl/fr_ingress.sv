@@ -12,9 +12,8 @@ module fr_ingress
     input  gain_t                      agc_gain,
     input  logic         [ALIGN_W-1:0] align,
     input  adc_word_t                  adc_sample,
-    // Low by default, so that a top level without a slip tracker still builds
-    input  logic                       slip_forward = 1'b0,
-    input  logic                       slip_backward = 1'b0,
+    input  logic                       slip_forward,
+    input  logic                       slip_backward,
     output logic                       out_valid,
     output sample_word_t               out_data,
     output fr_dp_cfg_t                 out_cfg,
