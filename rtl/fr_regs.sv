@@ -39,6 +39,10 @@ module fr_regs
   logic unused_request_bits;
   assign unused_request_bits = ^{apb_req.paddr[1:0], apb_req.pprot};
 
+  // HIST_STATUS stays unmapped until the histogram is built
+  logic unused_hist_busy;
+  assign unused_hist_busy = status.hist_busy;
+
   // --------------------------------------------------------------------------
   // Shadow and counter snapshots
   // --------------------------------------------------------------------------
@@ -69,6 +73,8 @@ module fr_regs
   word_t                         ffe_ctrl_value;
   word_t                         dfe_value;
   word_t                         thresh_value;
+  word_t                         mlse_value;
+  word_t                         detect_value;
   word_t                         cdr_manual_value;
   word_t                         prbs_ctrl_value;
   word_t                         cdr_ctrl_value;
@@ -92,6 +98,7 @@ module fr_regs
 
     mode_value = '0;
     mode_value[MODE_NRZ_BIT] = shadow.mode.nrz;
+    mode_value[MODE_MLSE_BIT] = shadow.mode.mlse;
     mode_value[MODE_GRAY_BIT] = shadow.mode.gray;
     mode_value[MODE_PRECODE_BIT] = shadow.mode.precode;
 
@@ -122,6 +129,10 @@ module fr_regs
     for (int j = 0; j < THRESHOLDS; j++) begin
       thresh_value[SAMPLE_W*j+:SAMPLE_W] = shadow.thresh[j];
     end
+
+    mlse_value = APB_DATA_W'(shadow.mlse_a);
+
+    detect_value = APB_DATA_W'(DETECT_WORDS);
 
     cdr_manual_value = APB_DATA_W'(cfg.manual_code);
 
@@ -193,6 +204,7 @@ module fr_regs
       FFE_CTRL_OFFSET:    read_value = ffe_ctrl_value;
       DFE_OFFSET:         read_value = dfe_value;
       THRESH_OFFSET:      read_value = thresh_value;
+      MLSE_OFFSET:        read_value = mlse_value;
       CDR_MANUAL_OFFSET:  read_value = cdr_manual_value;
       CDR_CTRL_OFFSET:    read_value = cdr_ctrl_value;
       CDR_FD_OFFSET:      read_value = cdr_fd_value;
@@ -244,6 +256,10 @@ module fr_regs
       CDR_FREQ_OFFSET: begin
         read_only  = 1'b1;
         read_value = cdr_freq_value;
+      end
+      DETECT_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = detect_value;
       end
       default: begin
         if (trim_hit) begin
@@ -309,6 +325,7 @@ module fr_regs
     write_enable.ffe_ctrl    = write && (address == FFE_CTRL_OFFSET);
     write_enable.dfe         = write && (address == DFE_OFFSET);
     write_enable.thresh      = write && (address == THRESH_OFFSET);
+    write_enable.mlse        = write && (address == MLSE_OFFSET);
     write_enable.cdr_manual  = write && (address == CDR_MANUAL_OFFSET);
     write_enable.prbs_ctrl   = write && (address == PRBS_CTRL_OFFSET);
     write_enable.cdr_ctrl    = write && (address == CDR_CTRL_OFFSET);

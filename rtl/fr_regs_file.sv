@@ -123,13 +123,13 @@ module fr_regs_file
   // --------------------------------------------------------------------------
   // Shadow
   // --------------------------------------------------------------------------
-  // MODE.MLSE is reserved, so the shadow bit keeps its reset value of zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow <= DP_CFG_RESET;
     end else begin
       if (write_enable.mode) begin
         shadow.mode.nrz     <= write_value[MODE_NRZ_BIT];
+        shadow.mode.mlse    <= write_value[MODE_MLSE_BIT];
         shadow.mode.gray    <= write_value[MODE_GRAY_BIT];
         shadow.mode.precode <= write_value[MODE_PRECODE_BIT];
       end
@@ -174,6 +174,10 @@ module fr_regs_file
           shadow.thresh[j] <= write_value[SAMPLE_W*j+:SAMPLE_W];
         end
       end
+
+      if (write_enable.mlse) begin
+        shadow.mlse_a <= write_value[COEF_W-1:0];
+      end
     end
   end
 
@@ -209,13 +213,33 @@ module fr_regs_file
     cfg.cdr_close_words  = cdr_close_words;
     cfg.cdr_acq_clocks   = cdr_acq_clocks;
     cfg.afe_latency      = afe_latency;
+
+    // The level estimates, the adaptation settings and the histogram run bit
+    // stay at their reset values, because the units that read them are not
+    // built and their registers are unmapped.
+    for (int j = 0; j < LEVELS; j++) begin
+      cfg.level[j] = LEVEL_RESET[SAMPLE_W*j+:SAMPLE_W];
+    end
+    cfg.adapt_en.tap     = ADAPT_CTRL_RESET[ADAPT_TAP_EN_LSB+:FFE_TAPS];
+    cfg.adapt_en.h1      = ADAPT_CTRL_RESET[ADAPT_H1_EN_BIT];
+    cfg.adapt_en.a       = ADAPT_CTRL_RESET[ADAPT_A_EN_BIT];
+    cfg.adapt_en.level   = ADAPT_CTRL_RESET[ADAPT_LEVEL_EN_BIT];
+    cfg.adapt_en.agc     = ADAPT_CTRL_RESET[ADAPT_AGC_EN_BIT];
+    cfg.adapt_step.tap   = ADAPT_STEP_RESET[ADAPT_TAP_STEP_LSB+:STEP_W];
+    cfg.adapt_step.h1    = ADAPT_STEP_RESET[ADAPT_H1_STEP_LSB+:STEP_W];
+    cfg.adapt_step.a     = ADAPT_STEP_RESET[ADAPT_A_STEP_LSB+:STEP_W];
+    cfg.adapt_step.level = ADAPT_STEP_RESET[ADAPT_LEVEL_STEP_LSB+:STEP_W];
+    cfg.adapt_step.agc   = ADAPT_STEP_RESET[ADAPT_AGC_STEP_LSB+:STEP_W];
+    cfg.hist_run         = HIST_CTRL_RESET[HIST_RUN_BIT];
   end
 
   assign dp_reset = dp_reset_bit;
 
+  // No histogram clear is ever requested while HIST_CTRL is unmapped
   always_comb begin
     cmd             = '0;
     cmd.prbs_reseed = prbs_reseed_pulse;
+    cmd.hist_clear  = 1'b0;
   end
 
   // --------------------------------------------------------------------------
@@ -240,9 +264,6 @@ module fr_regs_file
   ));
 
   // Legal settings only
-  a_mlse_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) !shadow.mode.mlse && !active.mode.mlse);
-
   a_order_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) is_permutation(
       order_word(shadow.order)

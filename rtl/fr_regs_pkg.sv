@@ -175,6 +175,7 @@ package fr_regs_pkg;
     logic              ffe_ctrl;
     logic              dfe;
     logic              thresh;
+    logic              mlse;
     logic              cdr_manual;
     logic              prbs_ctrl;
     logic              cdr_ctrl;
@@ -239,6 +240,7 @@ package fr_regs_pkg;
     for (int j = 0; j < THRESHOLDS; j++) begin
       value.thresh[j] = THRESH_RESET[SAMPLE_W*j+:SAMPLE_W];
     end
+    value.mlse_a = MLSE_RESET[COEF_W-1:0];
     return value;
   endfunction
 
