@@ -32,7 +32,7 @@ int fr_mlse_block(const fr_mlse_obs *obs, int previous_nrz, int *decision);
 
 /* Unbounded double-precision Viterbi over a whole sequence on 1 + a D with
  * levels at -3, -1, 1, 3 times unit, starting from previous level index
- * first_state. */
+ * first_state. A negative first_state leaves the previous level open. */
 void fr_mlse_double(const double *y, int count, double a, double unit, int nrz,
                     int first_state, int *decision);
 

@@ -9,6 +9,7 @@
 #include <string.h>
 
 #include "fr_core.h"
+#include "fr_mlse.h"
 #include "fr_model.h"
 #include "fr_regs.h"
 
@@ -801,8 +802,294 @@ static void test_cdr_reset(void) {
   free(b.m);
 }
 
+/* ----------------------------------------------------------------------------
+ * MLSE against a full-precision reference
+ * ------------------------------------------------------------------------- */
+static int64_t floor_div(int64_t value, int64_t divisor) {
+  int64_t quotient = value / divisor;
+
+  return (value % divisor != 0 && value < 0) ? quotient - 1 : quotient;
+}
+
+static int allowed(int nrz, int state) {
+  return !nrz || state == 0 || state == 3;
+}
+
+/* The same metric as a quadratic in the level values, with floor division
+ * for the two truncations */
+static int64_t reference_branch(int y, int a, int from, int to) {
+  int64_t level = 2 * to - 3;
+  int64_t previous = 2 * from - 3;
+  int64_t u = 128 * level + (int64_t)a * previous;
+
+  return floor_div(3 * u * u, 512) - 8 * level * y - previous * floor_div((int64_t)a * y, 16);
+}
+
+/* Unwrapped 64-bit metrics over a table of every step */
+static void reference_block(const fr_mlse_obs *obs, int previous_nrz, int *decision) {
+  int64_t metric[FR_MLSE_STEPS + 1][4];
+  int survivor[FR_MLSE_STEPS][4];
+  int state = -1;
+
+  for (int x = 0; x < 4; x++) metric[0][x] = allowed(previous_nrz, x) ? 0 : INT64_MAX;
+  for (int step = 0; step < FR_MLSE_STEPS; step++) {
+    for (int to = 0; to < 4; to++) {
+      metric[step + 1][to] = INT64_MAX;
+      survivor[step][to] = -1;
+      if (!allowed(obs[step].nrz, to)) continue;
+      for (int from = 3; from >= 0; from--) {
+        int64_t candidate;
+        if (metric[step][from] == INT64_MAX) continue;
+        candidate = metric[step][from] + reference_branch(obs[step].y, obs[step].a, from, to);
+        if (candidate <= metric[step + 1][to]) {
+          metric[step + 1][to] = candidate;
+          survivor[step][to] = from;
+        }
+      }
+    }
+  }
+  for (int x = 3; x >= 0; x--)
+    if (metric[FR_MLSE_STEPS][x] != INT64_MAX && (state < 0 || metric[FR_MLSE_STEPS][x] <= metric[FR_MLSE_STEPS][state]))
+      state = x;
+  for (int step = FR_MLSE_STEPS - 1; step >= 0; step--) {
+    if (step >= FR_MLSE_WARMUP && step < FR_MLSE_WARMUP + FR_MLSE_BLOCK) decision[step - FR_MLSE_WARMUP] = state;
+    state = survivor[step][state];
+  }
+}
+
+static int random_below(fr_random *random, int count) {
+  return (int)(fr_random_next(random) % (uint64_t)count);
+}
+
+static int clip8(int value) {
+  return value > 127 ? 127 : value < -128 ? -128 : value;
+}
+
+/* Kinds of input: uniform, full scale, constant -128, and near the levels */
+static void fill_block(fr_random *random, fr_mlse_obs *obs, int a, int kind, int code) {
+  int nrz = code == 1;
+  int previous = 0;
+
+  for (int step = 0; step < FR_MLSE_STEPS; step++) {
+    int level = fr_level(random_below(random, 4));
+    if (code == 2 && random_below(random, 8) == 0) nrz = !nrz;
+    if (code == 3) nrz = random_below(random, 2);
+    obs[step].a = a;
+    obs[step].nrz = nrz;
+    switch (kind) {
+      case 0:  obs[step].y = random_below(random, 256) - 128; break;
+      case 1:  obs[step].y = random_below(random, 2) ? 127 : -128; break;
+      case 2:  obs[step].y = -128; break;
+      default: obs[step].y = clip8(level + previous * a / 128 + random_below(random, 41) - 20); break;
+    }
+    previous = level;
+  }
+}
+
+static void test_mlse_branch(void) {
+  int lowest = 0;
+  int highest = 0;
+  int widest = 0;
+  int widest_at_corner = 0;
+
+  for (int a = -128; a < 128; a++)
+    for (int y = -128; y < 128; y++) {
+      int low = 1 << 30;
+      int high = -(1 << 30);
+      for (int from = 0; from < 4; from++)
+        for (int to = 0; to < 4; to++) {
+          int metric = fr_mlse_branch(y, a, from, to);
+          if (metric != reference_branch(y, a, from, to)) {
+            CHECK(0, "branch metric at a %d, y %d, %d to %d", a, y, from, to);
+            return;
+          }
+          if (metric < low) low = metric;
+          if (metric > high) high = metric;
+        }
+      if (low < lowest) lowest = low;
+      if (high > highest) highest = high;
+      if (high - low > widest) widest = high - low;
+      if (a == -128 && y == -128) widest_at_corner = high - low;
+    }
+  CHECK(lowest >= -6144 && highest <= 9600, "branch metrics span %d to %d", lowest, highest);
+  CHECK(widest == FR_MLSE_SPREAD && widest_at_corner == FR_MLSE_SPREAD, "branch spread %d, %d at a = y = -128",
+        widest, widest_at_corner);
+  CHECK(fr_mlse_branch(0, 0, 1, 2) == 96 && fr_mlse_branch(72, 0, 0, 3) == 864 - 1728, "branch metric values");
+}
+
+static void test_mlse_reference(void) {
+  fr_random random;
+  fr_mlse_obs obs[FR_MLSE_STEPS];
+  int decision[FR_MLSE_BLOCK];
+  int expected[FR_MLSE_BLOCK];
+  int spread = 0;
+  int mismatches = 0;
+  int blocks = 0;
+  int outside = 0;
+
+  fr_random_seed(&random, 0x3175E);
+
+  /* every a, every kind of input and every mix of line codes */
+  for (int a = -128; a < 128; a++)
+    for (int kind = 0; kind < 4; kind++)
+      for (int code = 0; code < 4; code++)
+        for (int repeat = 0; repeat < 3; repeat++) {
+          int previous_nrz = random_below(&random, 2);
+          int block_spread;
+          fill_block(&random, obs, a, kind, code);
+          block_spread = fr_mlse_block(obs, previous_nrz, decision);
+          reference_block(obs, previous_nrz, expected);
+          if (block_spread > spread) spread = block_spread;
+          for (int i = 0; i < FR_MLSE_BLOCK; i++) {
+            mismatches += decision[i] != expected[i];
+            outside += obs[FR_MLSE_WARMUP + i].nrz && decision[i] != 0 && decision[i] != 3;
+          }
+          blocks++;
+        }
+  CHECK(spread <= FR_MLSE_SPREAD, "path metric spread %d over %d blocks", spread, blocks);
+  CHECK(mismatches == 0, "MLSE against the full-precision reference: %d of %d decisions differ", mismatches,
+        blocks * FR_MLSE_BLOCK);
+  CHECK(outside == 0, "NRZ observations decided 1 or 2: %d", outside);
+  printf("MLSE: %d blocks, largest path metric spread %d\n", blocks, spread);
+}
+
+/* NRZ blocks decide only 0 and 3 */
+static void test_mlse_nrz(void) {
+  fr_random random;
+  fr_mlse_obs obs[FR_MLSE_STEPS];
+  int decision[FR_MLSE_BLOCK];
+  int outside = 0;
+  int seen[4] = {0, 0, 0, 0};
+
+  fr_random_seed(&random, 0x2E0);
+  for (int block = 0; block < 2000; block++) {
+    fill_block(&random, obs, random_below(&random, 256) - 128, block % 4, 1);
+    fr_mlse_block(obs, 1, decision);
+    for (int i = 0; i < FR_MLSE_BLOCK; i++) {
+      seen[decision[i]]++;
+      outside += decision[i] == 1 || decision[i] == 2;
+    }
+  }
+  CHECK(outside == 0 && seen[0] > 0 && seen[3] > 0, "NRZ blocks: %d decisions of 1 or 2", outside);
+}
+
+/* Sliding blocks over a clean 1 + aD stream give back what was sent */
+static void test_mlse_clean(void) {
+  enum { LENGTH = 16 * 400 };
+  static const int coefficients[] = {77, -77, 40, 0, 100, -100};
+  static int level[LENGTH];
+  static fr_mlse_obs stream[LENGTH];
+  fr_random random;
+
+  fr_random_seed(&random, 0x1A6D);
+  for (size_t c = 0; c < sizeof coefficients / sizeof coefficients[0]; c++)
+    for (int nrz = 0; nrz < 2; nrz++) {
+      int a = coefficients[c];
+      int errors = 0;
+      int previous = random_below(&random, 4);
+      for (int m = 0; m < LENGTH; m++) {
+        int value = nrz ? 3 * random_below(&random, 2) : random_below(&random, 4);
+        double ideal = fr_level(value) + a * fr_level(previous) / 128.0;
+        level[m] = value;
+        stream[m].y = clip8((int)lround(ideal) + random_below(&random, 7) - 3);
+        stream[m].a = a;
+        stream[m].nrz = nrz;
+        previous = value;
+      }
+      for (int m0 = 0; m0 + FR_MLSE_BLOCK + FR_MLSE_LOOKAHEAD <= LENGTH; m0 += FR_MLSE_BLOCK) {
+        fr_mlse_obs obs[FR_MLSE_STEPS];
+        int decision[FR_MLSE_BLOCK];
+        int previous_nrz = 0;
+        for (int step = 0; step < FR_MLSE_STEPS; step++) {
+          int m = m0 - FR_MLSE_WARMUP + step;
+          fr_mlse_obs none = {0, 0, 0};
+          obs[step] = (m < 0) ? none : stream[m];
+        }
+        if (m0 - FR_MLSE_WARMUP - 1 >= 0) previous_nrz = stream[m0 - FR_MLSE_WARMUP - 1].nrz;
+        fr_mlse_block(obs, previous_nrz, decision);
+        for (int i = 0; i < FR_MLSE_BLOCK; i++) errors += decision[i] != level[m0 + i];
+      }
+      CHECK(errors == 0, "clean 1 + %dD %s stream: %d errors", a, nrz ? "NRZ" : "PAM4", errors);
+    }
+}
+
+/* Exact ties take the lowest predecessor and the lowest final state */
+static void test_mlse_ties(void) {
+  fr_mlse_obs obs[FR_MLSE_STEPS];
+  int decision[FR_MLSE_BLOCK];
+  int expected[FR_MLSE_BLOCK];
+  int ones = 0;
+  int nrz_zeros = 0;
+  int alternating = 0;
+  int agree = 0;
+  int cases = 0;
+
+  /* a = 0 and y = 0: levels 1 and 2 tie at every step */
+  for (int step = 0; step < FR_MLSE_STEPS; step++) obs[step] = (fr_mlse_obs){0, 0, 0};
+  fr_mlse_block(obs, 0, decision);
+  for (int i = 0; i < FR_MLSE_BLOCK; i++) ones += decision[i] == 1;
+  CHECK(ones == FR_MLSE_BLOCK, "tie of levels 1 and 2 takes 1: %d of 16", ones);
+
+  /* the same in NRZ, where 0 and 3 tie */
+  for (int step = 0; step < FR_MLSE_STEPS; step++) obs[step].nrz = 1;
+  fr_mlse_block(obs, 1, decision);
+  for (int i = 0; i < FR_MLSE_BLOCK; i++) nrz_zeros += decision[i] == 0;
+  CHECK(nrz_zeros == FR_MLSE_BLOCK, "NRZ tie of 0 and 3 takes 0: %d of 16", nrz_zeros);
+
+  /* NRZ with a > 0 and y = 0: the two alternating paths tie only at the end,
+   * so the final state 0 fixes the phase of the alternation */
+  for (int step = 0; step < FR_MLSE_STEPS; step++) obs[step] = (fr_mlse_obs){0, 77, 1};
+  fr_mlse_block(obs, 1, decision);
+  for (int i = 0; i < FR_MLSE_BLOCK; i++) alternating += decision[i] == ((FR_MLSE_BLOCK - 1 - i) % 2 ? 3 : 0);
+  CHECK(alternating == FR_MLSE_BLOCK, "final tie between alternating paths takes state 0: %d of 16", alternating);
+
+  /* PAM4 and NRZ with y = 0 are symmetric under x to 3 - x, so metrics tie
+   * in pairs at every step */
+  for (int a = -128; a < 128; a += 5)
+    for (int nrz = 0; nrz < 2; nrz++) {
+      for (int step = 0; step < FR_MLSE_STEPS; step++) obs[step] = (fr_mlse_obs){0, a, nrz};
+      fr_mlse_block(obs, nrz, decision);
+      reference_block(obs, nrz, expected);
+      agree += !memcmp(decision, expected, sizeof decision);
+      cases++;
+    }
+  CHECK(agree == cases, "symmetric ties: %d of %d blocks agree with the reference", agree, cases);
+}
+
+static void test_mlse_double(void) {
+  enum { LENGTH = 20000 };
+  static double y[LENGTH];
+  static int level[LENGTH];
+  static int decision[LENGTH];
+  fr_random random;
+  int errors = 0;
+  int previous = 2;
+
+  fr_random_seed(&random, 0xD0B1E);
+  for (int m = 0; m < LENGTH; m++) {
+    level[m] = random_below(&random, 4);
+    y[m] = 24.0 * ((2 * level[m] - 3) + 0.6 * (2 * previous - 3)) + 4.0 * fr_random_gauss(&random);
+    previous = level[m];
+  }
+  fr_mlse_double(y, LENGTH, 0.6, 24.0, 0, 2, decision);
+  for (int m = 0; m < LENGTH; m++) errors += decision[m] != level[m];
+  CHECK(errors == 0, "double Viterbi on 1 + 0.6D at sigma 4: %d errors", errors);
+
+  for (int m = 0; m < LENGTH; m++) y[m] = -y[m];
+  fr_mlse_double(y, LENGTH, 0.6, 24.0, 0, -1, decision);
+  errors = 0;
+  for (int m = 0; m < LENGTH; m++) errors += decision[m] != 3 - level[m];
+  CHECK(errors == 0, "double Viterbi from an open start: %d errors", errors);
+}
+
 int main(void) {
   test_numeric();
+  test_mlse_branch();
+  test_mlse_reference();
+  test_mlse_nrz();
+  test_mlse_clean();
+  test_mlse_ties();
+  test_mlse_double();
   test_channel();
   test_registers();
   test_timing();
