@@ -172,6 +172,8 @@ void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix);
  * Receivers
  * ------------------------------------------------------------------------- */
 typedef struct {
+  int     y[FR_MAX_SYMBOLS];
+  double  y_double[FR_MAX_SYMBOLS];
   int     decision[FR_MAX_SYMBOLS];
   int     symbol_bits[FR_MAX_SYMBOLS];
   int     z[FR_MAX_SYMBOLS];

@@ -119,6 +119,7 @@ static void equalize(fr_fix_rx *rx, const fr_fix_set *set, const int *word, cons
     int saturated;
     for (int k = 0; k < FR_FFE_TAPS; k++) acc += (int64_t)set->tap[k] * extended[7 + i + set->cursor - k];
     y[i] = fr_sat8(fr_round(acc, set->shift), &saturated);
+    out->y[i] = y[i];
     out->saturated += saturated;
     out->symbol[i] = extended_symbol[7 + i];
   }
@@ -245,6 +246,7 @@ void fr_dbl_rx_word(fr_dbl_rx *rx, const fr_dbl_set *set, const double *adc, fr_
     double acc = 0.0;
     for (int k = 0; k < FR_FFE_TAPS; k++) acc += set->tap[k] * extended[7 + i + set->cursor - k];
     y[i] = acc;
+    out->y_double[i] = acc;
   }
   memcpy(rx->history, extended + symbols, sizeof rx->history);
 
