@@ -241,6 +241,7 @@ void fr_prbs_word(fr_prbs *prbs, const uint32_t *data, int symbols, int nrz, int
 typedef struct {
   int64_t  edge;
   int      valid;
+  int      dropped;
   int      slip;
   uint32_t data[FR_WORD_CHUNKS];
   int64_t  symbol[FR_MAX_SYMBOLS];
@@ -271,6 +272,17 @@ typedef struct {
   uint64_t slip_backward;
   uint64_t dropped;
 } fr_counters;
+
+/* aligned word in the detector delay, with its own settings */
+#define FR_DETECT_RING 64
+
+typedef struct {
+  fr_fix_set set;
+  int        y[FR_MAX_SYMBOLS];
+  int        decision[FR_MAX_SYMBOLS];
+  int64_t    symbol[FR_MAX_SYMBOLS];
+  int        saturated;
+} fr_aligned_word;
 
 /* detector output of one accepted ADC word on its way to the loop */
 typedef struct {
@@ -340,6 +352,11 @@ typedef struct {
   int           first_word;
   int64_t       slip_edge[FR_QUEUE];
   int           slip_kind[FR_QUEUE];
+
+  /* detector delay, in aligned words since release */
+  fr_aligned_word aligned[FR_DETECT_RING];
+  int64_t         aligned_count;
+  int             last_output;
 
   /* words in flight and counts not yet landed */
   fr_out_word    out_queue[FR_QUEUE];

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "fr_core.h"
+#include "fr_mlse.h"
 #include "fr_regs.h"
 
 #define MAX_32 0xFFFFFFFFull
@@ -167,6 +168,7 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_CNT_DROPPED:
     case FR_CDR_PHASE:
     case FR_CDR_FREQ:
+    case FR_DETECT:
       return ACCESS_RO;
     case FR_CTRL:
     case FR_MODE:
@@ -220,6 +222,7 @@ static uint32_t read_register(fr_rx_model *rxm, uint32_t offset) {
     case FR_PRBS_CTRL:        return rxm->prbs_ctrl;
     case FR_CDR_PHASE:        return rxm->loop.phase;
     case FR_CDR_FREQ:         return (uint32_t)rxm->loop.freq;
+    case FR_DETECT:           return FR_DETECT_WORDS & FR_DETECT_WORDS_MASK;
     case FR_CNT_WORDS:        return (uint32_t)rxm->snapshot.words;
     case FR_CNT_FFE_SAT:      return (uint32_t)rxm->snapshot.ffe_sat;
     case FR_CNT_PRBS_ERR:     return (uint32_t)rxm->snapshot.prbs_err;
@@ -371,7 +374,7 @@ static void deliver(fr_rx_model *rxm) {
   entry->prbs_reseed = (uint64_t)result.reseed;
   entry->slip_forward = word->slip == FR_SLIP_FORWARD;
   entry->slip_backward = word->slip == FR_SLIP_BACKWARD;
-  entry->dropped = !word->valid;
+  entry->dropped = word->dropped;
   entry->locked = rxm->prbs.locked;
   rxm->count_count++;
 
@@ -391,37 +394,68 @@ static int take_slip(fr_rx_model *rxm) {
   return kind;
 }
 
+/* Aligned word j enters the delay, and word j - DETECT_WORDS leaves it */
+static void store_aligned(fr_rx_model *rxm, const fr_fix_set *set, const fr_rx_out *out) {
+  fr_aligned_word *entry = &rxm->aligned[rxm->aligned_count % FR_DETECT_RING];
+
+  entry->set = *set;
+  memcpy(entry->y, out->y, sizeof entry->y);
+  memcpy(entry->decision, out->decision, sizeof entry->decision);
+  memcpy(entry->symbol, out->symbol, sizeof entry->symbol);
+  entry->saturated = out->saturated;
+  rxm->aligned_count++;
+}
+
+static void emit(fr_rx_model *rxm, fr_out_word *word, int64_t index) {
+  const fr_aligned_word *entry = &rxm->aligned[index % FR_DETECT_RING];
+  const fr_fix_set *set = &entry->set;
+  int previous = rxm->last_output;
+
+  memset(word->data, 0, sizeof word->data);
+  for (int i = 0; i < rxm->symbols; i++) {
+    int decision = entry->decision[i];
+    int bits = fr_decode(decision, previous, set->nrz, set->gray, set->precode);
+    word->data[i >> 4] |= (uint32_t)bits << (2 * (i & 15));
+    previous = decision;
+  }
+  rxm->last_output = previous;
+  memcpy(word->symbol, entry->symbol, sizeof word->symbol);
+  word->nrz = set->nrz;
+  word->saturated = entry->saturated;
+  word->valid = 1;
+}
+
 static void accept(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   /* edge + 1 and edge - 3 name the same one of the four history slots */
   const fr_dp_regs *regs = &rxm->active_history[(rxm->edge + 1) % (FR_APPLY_LATENCY + 1)];
   fr_out_word *word = &rxm->out_queue[(rxm->out_head + rxm->out_count) % FR_QUEUE];
   fr_loop_entry *loop = &rxm->loop_queue[(rxm->loop_head + rxm->loop_count) % FR_QUEUE];
   int slip = take_slip(rxm);
+  int aligned;
   fr_fix_set set;
+  fr_rx_out out;
 
   /* The first word after a release has no accepted word before it */
   if (rxm->first_word) slip = FR_SLIP_NONE;
   rxm->first_word = 0;
-  fr_rx_out out;
 
   fr_fix_set_decode(&set, regs, rxm->groups);
-  word->valid = fr_fix_rx_slip_word(&rxm->rx, &set, adc, adc_symbol, slip, &out);
+  aligned = fr_fix_rx_slip_word(&rxm->rx, &set, adc, adc_symbol, slip, &out);
+  word->valid = 0;
+  word->dropped = !aligned;
   word->slip = slip;
   word->edge = rxm->edge + FR_RX_LATENCY;
   rxm->out_count++;
 
   loop->edge = rxm->edge + FR_LOOP_LATENCY;
-  loop->valid = word->valid;
-  loop->detector = word->valid ? out.detector : 0;
-  loop->open = word->valid ? out.open : 0;
+  loop->valid = aligned;
+  loop->detector = aligned ? out.detector : 0;
+  loop->open = aligned ? out.open : 0;
   rxm->loop_count++;
-  if (!word->valid) return;
+  if (!aligned) return;
 
-  memset(word->data, 0, sizeof word->data);
-  for (int i = 0; i < rxm->symbols; i++) word->data[i >> 4] |= (uint32_t)out.symbol_bits[i] << (2 * (i & 15));
-  memcpy(word->symbol, out.symbol, sizeof word->symbol);
-  word->nrz = set.nrz;
-  word->saturated = out.saturated;
+  store_aligned(rxm, &set, &out);
+  if (rxm->aligned_count > FR_DETECT_DELAY) emit(rxm, word, rxm->aligned_count - 1 - FR_DETECT_DELAY);
 }
 
 /* ----------------------------------------------------------------------------
@@ -614,6 +648,8 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   rxm->in_reset = rxm->dp_reset || (rxm->edge - rxm->clear_edge < FR_RELEASE_LATENCY - 1);
   if (was_in_reset && !rxm->in_reset) {
     rxm->first_word = 1;
+    rxm->aligned_count = 0;
+    rxm->last_output = 0;
     fr_fix_rx_start(&rxm->rx, rxm->symbols, rxm->groups, (int)rxm->align);
     fr_prbs_seed(&rxm->prbs);
   }

@@ -122,11 +122,12 @@ static void test_registers(void) {
       {FR_PRBS_CTRL, (int)FR_PRBS_CTRL_RESET(16)}, {FR_CNT_CTRL, 0x0}, {FR_CNT_WORDS, 0},      {FR_CNT_PRBS_BITS_HI, 0},
       {FR_CDR_CTRL, 0x00010210}, {FR_CDR_FD, 0x0B0C8000},   {FR_CDR_LOCK, 0x100},   {FR_CDR_ACQ, 0x0},
       {FR_AFE_LATENCY, 0x2},     {FR_CDR_PHASE, 0x0},       {FR_CDR_FREQ, 0x0},     {FR_CNT_SLIP_FWD, 0},
-      {FR_CNT_SLIP_BWD, 0},      {FR_CNT_DROPPED, 0},
+      {FR_CNT_SLIP_BWD, 0},      {FR_CNT_DROPPED, 0},       {FR_DETECT, 0x34},
   };
-  static const int unmapped[] = {0x058, 0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0C8, 0x100, 0x1000, 0x1FFC};
+  static const int unmapped[] = {0x058, 0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0CC, 0x100, 0x1000, 0x1FFC};
   static const int read_only[] = {FR_ID,           FR_PARAM,        FR_STATUS,      FR_CNT_WORDS, FR_CNT_PRBS_BITS_HI,
-                                  FR_CNT_SLIP_FWD, FR_CNT_SLIP_BWD, FR_CNT_DROPPED, FR_CDR_PHASE, FR_CDR_FREQ};
+                                  FR_CNT_SLIP_FWD, FR_CNT_SLIP_BWD, FR_CNT_DROPPED, FR_CDR_PHASE, FR_CDR_FREQ,
+                                  FR_DETECT};
   static const int latency_refused[] = {0, 9, 15, 0x10};
   bench b;
   int data;
@@ -200,6 +201,7 @@ static void test_timing(void) {
   long first_valid = -1;
   long snapshot_edge;
   long reset_edge;
+  long held = -2;
   int words;
 
   start(&b, 16, 2);
@@ -214,12 +216,19 @@ static void test_timing(void) {
   CHECK(!(reg_read(&b, FR_STATUS) & FR_STATUS_DP_IN_RESET), "DP_IN_RESET clear at E+3");
   CHECK(fr_rx_code(b.m) == 5, "code loaded with the first accepted word");
 
-  while (b.edge < release + 20) {
+  /* the first output word is aligned word 0, whose first 7 slots decide the
+   * zero samples held at release */
+  while (b.edge < release + 20 + FR_DETECT_DELAY) {
     tick(&b);
-    if (first_valid < 0 && fr_rx_valid(b.m)) first_valid = b.edge - 1;
+    if (first_valid < 0 && fr_rx_valid(b.m)) {
+      first_valid = b.edge - 1;
+      held = fr_rx_symbol(b.m, 6);
+      if (fr_rx_symbol(b.m, 7) < 0) held = -2;
+    }
   }
-  CHECK(first_valid == release + FR_RELEASE_LATENCY + FR_RX_LATENCY, "first valid at E+9, seen at E+%ld",
-        first_valid - release);
+  CHECK(first_valid == release + FR_RELEASE_LATENCY + FR_RX_LATENCY + FR_DETECT_DELAY,
+        "first valid at E+61, seen at E+%ld", first_valid - release);
+  CHECK(held == -1, "first output word starts with the held zero samples");
 
   /* manual code */
   reg_write(&b, FR_CDR_MANUAL, 9);
@@ -232,7 +241,7 @@ static void test_timing(void) {
   snapshot_edge = b.edge;
   reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
   words = reg_read(&b, FR_CNT_WORDS);
-  CHECK(words == snapshot_edge - 5 - (release + 9) + 1, "snapshot words %d", words);
+  CHECK(words == snapshot_edge - 5 - first_valid + 1, "snapshot words %d", words);
 
   /* clear with snapshot loses no count */
   reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT | FR_CNT_CTRL_CLEAR);
@@ -266,7 +275,7 @@ static void run_link(const char *name, int symbols, const char *const *keys, con
   reg_write(&b, FR_CTRL, FR_CTRL_APPLY);
   for (int i = 0; i < 4; i++) tick(&b);
   reg_write(&b, FR_CTRL, 0);
-  for (int i = 0; i < 20; i++) tick(&b);
+  for (int i = 0; i < 20 + FR_DETECT_DELAY; i++) tick(&b);
 
   reg_write(&b, FR_PRBS_CTRL, (int)(FR_PRBS_CTRL_RESET(symbols) | FR_PRBS_CTRL_RESEED));
   for (int i = 0; i < 10; i++) tick(&b);
@@ -559,7 +568,7 @@ static void test_slip_timing(void) {
 
   start(&b, 16, 4);
   reg_write(&b, FR_CTRL, 0);
-  for (int i = 0; i < 12; i++) tick(&b);
+  for (int i = 0; i < 12 + FR_DETECT_DELAY; i++) tick(&b);
 
   /* u: 60, 120, 180, then 200 slips forward at fill 0 */
   reg_write(&b, FR_CDR_MANUAL, 60);
@@ -618,7 +627,7 @@ static void test_slip_timing(void) {
  * Manual ramps that follow a frequency offset across many slips
  * ------------------------------------------------------------------------- */
 static void run_ramp(const char *name, double ppm, int forward) {
-  enum { SYMBOLS = 16, CLOCKS = 1600, ALIGN = 3, HOLD = 10, SETTLED = 200 };
+  enum { SYMBOLS = 16, CLOCKS = 1600, ALIGN = 3, HOLD = 10, SETTLED = 200, TAIL = 16 + FR_DETECT_DELAY };
   double codes_per_clock = -ppm * 1e-6 * SYMBOLS * 128.0;
   long repeats = 0;
   long gaps = 0;
@@ -635,7 +644,7 @@ static void run_ramp(const char *name, double ppm, int forward) {
   CHECK(fr_model_set(b.m, "ppm", ppm) == 0, "%s: ppm", name);
   reg_write(&b, FR_ALIGN, ALIGN);
   reg_write(&b, FR_CTRL, 0);
-  for (int clock = 0; clock < CLOCKS; clock++) {
+  for (int clock = 0; clock < CLOCKS + TAIL; clock++) {
     /* the code reaches the AFE word three edges after its write */
     int code = (int)lround(codes_per_clock * (double)(b.edge + 3)) & 127;
 
@@ -659,7 +668,6 @@ static void run_ramp(const char *name, double ppm, int forward) {
       if (symbol > last) last = symbol;
     }
   }
-  for (int i = 0; i < 16; i++) tick(&b);
   reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
   slips = reg_read(&b, forward ? FR_CNT_SLIP_FWD : FR_CNT_SLIP_BWD);
   dropped = reg_read(&b, FR_CNT_DROPPED);
