@@ -81,11 +81,22 @@ class fr_tb_env;
   real           phase_square    [int];
   real           phase_peak      [int];
 
-  // Expected rx stream and valid bits, from the slip stage rule
+  // Expected rx stream and valid bits, from the slip stage rule and the
+  // detector delay
   longint        rx_expected     [$];
   bit            rx_in_order     [$];
   bit            valid_expected  [int];
+  bit            bubble_expected [int];
   longint        rx_last_symbol;
+  int            aligned_index;
+  int            output_index;
+
+  // Settings tags: the count of APPLY commands, as each aligned word uses it
+  int            apply_count;
+  int            tag_after_edge  [int];
+  int            aligned_tags    [$];
+  bit            keep_outputs;
+  output_record_t outputs        [$];
 
   // Slip events by the r edge of their word, for the counters
   int            forward_edges   [$];
@@ -100,6 +111,7 @@ class fr_tb_env;
   int            forward_slips;
   int            backward_slips;
   int            bubbles;
+  int            fill_at_slip    [int];
   longint        symbols_checked;
   int            rx_gaps_slip;
   int            rx_gaps_move;
@@ -131,6 +143,8 @@ class fr_tb_env;
     this.afe_latency      = 2;
     this.record_phase     = 1'b0;
     this.twin             = null;
+    this.apply_count      = 0;
+    this.keep_outputs     = 1'b0;
     this.model            = fr_model_new(SYMBOLS, GROUPS, int'(seed));
     if (this.model == null) fail("model did not start");
     rng.permutation(afe_order);
@@ -322,7 +336,7 @@ class fr_tb_env;
 
   // Waits until every word in flight has been compared and counted
   task drain();
-    cycles(RX_LATENCY + COUNT_LATENCY + 4);
+    cycles(RX_LATENCY + DETECT_DELAY + COUNT_LATENCY + 8);
   endtask
 
 
@@ -344,9 +358,13 @@ class fr_tb_env;
     track_code        = '0;
     afe_settle_edge   = at_edge + afe_latency + 2;
     rx_last_symbol    = -1;
+    aligned_index     = 0;
+    output_index      = 0;
     rx_expected.delete();
     rx_in_order.delete();
     valid_expected.delete();
+    bubble_expected.delete();
+    aligned_tags.delete();
     slip_of_word.delete();
     step_of_word.delete();
     forward_edges.delete();
@@ -357,6 +375,7 @@ class fr_tb_env;
   // Words in flight are dropped, and so are the counts not yet landed
   function void drop_in_flight(int at_edge);
     foreach (valid_expected[r]) if (r >= at_edge) valid_expected.delete(r);
+    foreach (bubble_expected[r]) if (r >= at_edge) bubble_expected.delete(r);
     rx_expected.delete();
     rx_in_order.delete();
     rx_last_symbol = -1;
@@ -385,7 +404,10 @@ class fr_tb_env;
     case (word_addr)
       FR_CTRL: begin
         if (item.strb[0]) begin
-          if (item.wdata[1]) order_active = order_shadow;
+          if (item.wdata[1]) begin
+            order_active = order_shadow;
+            apply_count++;
+          end
           if (item.wdata[0] && !loop_dp_reset) begin
             loop_dp_reset = 1'b1;
             drop_in_flight(at_edge);
@@ -442,8 +464,11 @@ class fr_tb_env;
     data_t  order;
     int     slip;
     int     first;
+    bit     bubble;
     order_after_edge[at_edge] = order_active;
     if (order_after_edge.exists(at_edge - 4)) order_after_edge.delete(at_edge - 4);
+    tag_after_edge[at_edge] = apply_count;
+    if (tag_after_edge.exists(at_edge - 4)) tag_after_edge.delete(at_edge - 4);
     if (!loop_dp_reset && loop_release_edge > 0 && at_edge == loop_release_edge + 2) begin
       loop_fill = loop_align;
     end
@@ -459,6 +484,9 @@ class fr_tb_env;
       rx_expected.delete();
       rx_in_order.delete();
       rx_last_symbol = -1;
+      aligned_index  = 0;
+      output_index   = 0;
+      aligned_tags.delete();
       repeat (FFE_TAPS - 1 + loop_fill) begin
         rx_expected.push_back(-1);
         rx_in_order.push_back(1'b1);
@@ -471,22 +499,34 @@ class fr_tb_env;
       end
     end
 
+    // The output of an aligned word carries the one DETECT_DELAY aligned
+    // words before it, so the first DETECT_DELAY after a release give none
     first = 0;
+    bubble = 1'b0;
     if (slip > 0) begin
       first = 1;
       forward_edges.push_back(at_edge + RX_LATENCY);
+      if (fill_at_slip.exists(loop_fill)) fill_at_slip[loop_fill]++;
+      else fill_at_slip[loop_fill] = 1;
       if (loop_fill == 0) begin
-        valid_expected[at_edge+RX_LATENCY] = 1'b0;
+        bubble = 1'b1;
+        bubble_expected[at_edge+RX_LATENCY] = 1'b1;
         bubble_edges.push_back(at_edge + RX_LATENCY);
         bubbles++;
         loop_fill = SYMBOLS - 1;
       end else begin
-        valid_expected[at_edge+RX_LATENCY] = 1'b1;
         loop_fill--;
       end
+    end else if (slip < 0) begin
+      backward_edges.push_back(at_edge + RX_LATENCY);
+    end
+    if (bubble) begin
+      valid_expected[at_edge+RX_LATENCY] = 1'b0;
     end else begin
-      valid_expected[at_edge+RX_LATENCY] = 1'b1;
-      if (slip < 0) backward_edges.push_back(at_edge + RX_LATENCY);
+      valid_expected[at_edge+RX_LATENCY] = aligned_index >= DETECT_DELAY;
+      aligned_tags.push_back(tag_after_edge.exists(at_edge - 3) ? tag_after_edge[at_edge-3] :
+                                                                    apply_count);
+      aligned_index++;
     end
     for (int i = first; i < SYMBOLS; i++) begin
       rx_expected.push_back(ordered[i]);
@@ -597,9 +637,14 @@ class fr_tb_env;
            "edge %0d: rx_valid %b, the slip stage rule gives %0d", at_edge, valid, predicted));
     end
     if (!valid) begin
-      if (accepts(at_edge - RX_LATENCY)) valid_low_checked++;
+      if (bubble_expected.exists(at_edge)) begin
+        valid_low_checked++;
+        bubble_expected.delete(at_edge);
+      end
       return;
     end
+    if (keep_outputs) keep_output(at_edge);
+    output_index++;
     for (int i = 0; i < SYMBOLS; i++) begin
       if (rx_expected.size() == 0)
         fail($sformatf("edge %0d: no symbol left for slot %0d", at_edge, i));
@@ -638,6 +683,24 @@ class fr_tb_env;
       end
       rx_last_symbol = seen;
     end
+  endfunction
+
+  function int tag_of_aligned(int index);
+    if (index < 0 || index >= aligned_tags.size()) return -1;
+    return aligned_tags[index];
+  endfunction
+
+  // The model's word, which compare_outputs has just found equal to rx_data
+  function void keep_output(int at_edge);
+    output_record_t record;
+    record.at_edge      = at_edge;
+    record.index        = output_index;
+    record.tag_before   = tag_of_aligned(output_index - 1);
+    record.tag          = tag_of_aligned(output_index);
+    record.tag_after    = tag_of_aligned(output_index + 1);
+    record.first_symbol = fr_rx_symbol(model, 0);
+    for (int c = 0; c < WORD_BITS / 32; c++) record.data[32*c+:32] = fr_rx_data(model, c);
+    outputs.push_back(record);
   endfunction
 
   // PHASE of both models after the edge just taken. A register read in the

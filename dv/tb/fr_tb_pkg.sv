@@ -91,6 +91,7 @@ package fr_tb_pkg;
   localparam addr_t FR_FFE_CTRL         = 13'h048;
   localparam addr_t FR_DFE              = 13'h04C;
   localparam addr_t FR_THRESH           = 13'h050;
+  localparam addr_t FR_MLSE             = 13'h054;
   localparam addr_t FR_CDR_MANUAL       = 13'h060;
   localparam addr_t FR_CDR_CTRL         = 13'h064;
   localparam addr_t FR_CDR_FD           = 13'h068;
@@ -110,6 +111,7 @@ package fr_tb_pkg;
   localparam addr_t FR_AFE_LATENCY      = 13'h0B4;
   localparam addr_t FR_CDR_PHASE        = 13'h0C0;
   localparam addr_t FR_CDR_FREQ         = 13'h0C4;
+  localparam addr_t FR_DETECT           = 13'h0C8;
 
   localparam data_t FR_ID_VALUE         = 32'h4652_0001;
 
@@ -126,6 +128,9 @@ package fr_tb_pkg;
   localparam data_t PRBS_CTRL_RESEED    = 32'h8000_0000;
   localparam data_t CNT_CTRL_SNAPSHOT   = 32'h0000_0001;
   localparam data_t CNT_CTRL_CLEAR      = 32'h0000_0002;
+
+  // Detector delay in aligned words
+  localparam int    DETECT_DELAY        = 52;
   // verilog_format: on
 
   // One row per mapped register: reset value, bits that read back what was
@@ -167,14 +172,13 @@ package fr_tb_pkg;
     return data_t'({12'h0, 4'(ki_acq), 4'(kp_acq), 4'(ki), 4'(kp), 3'h0, loop});
   endfunction
 
-  // MODE[1] is left out of the writable mask because this release reserves it
   function automatic void register_table(ref reg_row_t rows[$]);
     rows.delete();
     rows.push_back('{FR_ID, "ID", FR_ID_VALUE, '0, 1'b1});
     rows.push_back('{FR_PARAM, "PARAM", param_value(), '0, 1'b1});
     rows.push_back('{FR_CTRL, "CTRL", 32'h0000_0001, 32'h0000_0001, 1'b0});
     rows.push_back('{FR_STATUS, "STATUS", 32'h0000_0001, '0, 1'b1});
-    rows.push_back('{FR_MODE, "MODE", 32'h0000_0000, 32'h0000_000D, 1'b0});
+    rows.push_back('{FR_MODE, "MODE", 32'h0000_0000, 32'h0000_000F, 1'b0});
     rows.push_back('{FR_ALIGN, "ALIGN", 32'h0000_0000, 32'h0000_007F, 1'b0});
     rows.push_back('{FR_ORDER, "ORDER", 32'h7654_3210, 32'h7777_7777, 1'b0});
     rows.push_back('{FR_AGC, "AGC", 32'h0000_0080, 32'h0000_00FF, 1'b0});
@@ -187,6 +191,7 @@ package fr_tb_pkg;
     rows.push_back('{FR_FFE_CTRL, "FFE_CTRL", 32'h0000_0006, 32'h0000_070F, 1'b0});
     rows.push_back('{FR_DFE, "DFE", 32'h0000_0000, 32'h0000_00FF, 1'b0});
     rows.push_back('{FR_THRESH, "THRESH", 32'h0030_00D0, 32'h00FF_FFFF, 1'b0});
+    rows.push_back('{FR_MLSE, "MLSE", 32'h0000_0000, 32'h0000_00FF, 1'b0});
     rows.push_back('{FR_CDR_MANUAL, "CDR_MANUAL", 32'h0000_0000, 32'h0000_007F, 1'b0});
     rows.push_back('{FR_CDR_CTRL, "CDR_CTRL", cdr_ctrl_reset(), 32'h000F_FFF1, 1'b0});
     rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h0FFF_FFFF, 1'b0});
@@ -195,6 +200,7 @@ package fr_tb_pkg;
     rows.push_back('{FR_AFE_LATENCY, "AFE_LATENCY", 32'h0000_0002, 32'h0000_000F, 1'b0});
     rows.push_back('{FR_CDR_PHASE, "CDR_PHASE", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CDR_FREQ, "CDR_FREQ", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_DETECT, "DETECT", data_t'(DETECT_DELAY), '0, 1'b1});
     rows.push_back('{FR_PRBS_CTRL, "PRBS_CTRL", 32'h0004_0000 | fr_pkg::SYMBOLS / 2, 32'h00FF_01FF,
                    1'b0});
     rows.push_back('{FR_CNT_CTRL, "CNT_CTRL", 32'h0000_0000, 32'h0000_0000, 1'b0});
@@ -328,6 +334,7 @@ package fr_tb_pkg;
   // ==========================================================================
   class fr_tb_config;
     bit nrz;
+    bit mlse;
     bit gray;
     bit precode;
     int order      [    GROUPS];
@@ -339,6 +346,7 @@ package fr_tb_pkg;
     int cursor;
     int h1;
     int thresh     [THRESHOLDS];
+    int mlse_a;
 
     function new();
       reset_values();
@@ -346,6 +354,7 @@ package fr_tb_pkg;
 
     function void reset_values();
       nrz     = 1'b0;
+      mlse    = 1'b0;
       gray    = 1'b0;
       precode = 1'b0;
       agc     = 128;
@@ -362,6 +371,13 @@ package fr_tb_pkg;
       thresh[0] = -48;
       thresh[1] = 0;
       thresh[2] = 48;
+      mlse_a    = 0;
+    endfunction
+
+    function fr_tb_config copy();
+      fr_tb_config twin_set;
+      twin_set = new this;
+      return twin_set;
     endfunction
 
     // Settings that keep decisions close to nominal on a mild channel
@@ -380,11 +396,14 @@ package fr_tb_pkg;
       thresh[0]   = rng.range(-54, -42);
       thresh[1]   = rng.range(-6, 6);
       thresh[2]   = rng.range(42, 54);
+      mlse        = rng.chance(30);
+      mlse_a      = h1 + rng.range(-8, 8);
     endfunction
 
     // Any legal value in every field
     function void wild(fr_tb_random rng, const ref int afe_order[GROUPS]);
       nrz     = rng.chance(50);
+      mlse    = rng.chance(50);
       gray    = rng.chance(50);
       precode = rng.chance(50);
       if (rng.chance(70)) order = afe_order;
@@ -399,10 +418,12 @@ package fr_tb_pkg;
       cursor = rng.range(0, FFE_TAPS - 1);
       h1     = rng.range(-128, 127);
       foreach (thresh[j]) thresh[j] = rng.range(-128, 127);
+      mlse_a = rng.range(-128, 127);
     endfunction
 
     function data_t mode_word();
-      return (nrz ? MODE_NRZ : 0) | (gray ? MODE_GRAY : 0) | (precode ? MODE_PRECODE : 0);
+      return (nrz ? MODE_NRZ : 0) | (mlse ? MODE_MLSE : 0) | (gray ? MODE_GRAY : 0) |
+          (precode ? MODE_PRECODE : 0);
     endfunction
 
     function data_t order_word();
@@ -453,6 +474,8 @@ package fr_tb_pkg;
       values.push_back(data_t'(8'(h1)));
       addrs.push_back(FR_THRESH);
       values.push_back(thresh_word());
+      addrs.push_back(FR_MLSE);
+      values.push_back(data_t'(8'(mlse_a)));
     endfunction
   endclass
 
@@ -479,8 +502,21 @@ package fr_tb_pkg;
     return $sformatf("symbols %0d.. expected%s seen%s", first, text_expected, text_seen);
   endfunction
 
+  // One valid output word with the settings tags of its aligned word and of
+  // the words either side of it
+  typedef struct {
+    int         at_edge;
+    int         index;
+    int         tag_before;
+    int         tag;
+    int         tag_after;
+    longint     first_symbol;
+    data_word_t data;
+  } output_record_t;
+
   `include "fr_tb_env.svh"
   `include "fr_tb_tests.svh"
   `include "fr_tb_cdr_tests.svh"
+  `include "fr_tb_mode_tests.svh"
 
 endpackage

@@ -187,11 +187,11 @@ class fr_tb_tests extends fr_tb_env;
       addr = rows[i].addr + 4;
       if (!is_mapped(addr)) read_expect(addr, 0, '1, 1);
     end
-    for (addr_t a = 13'h054; a < 13'h060; a += 4) write(a, '1, 4'hF, 1);
+    for (addr_t a = 13'h054; a < 13'h060; a += 4) if (!is_mapped(a)) write(a, '1, 4'hF, 1);
     for (addr_t a = 13'h074; a < 13'h080; a += 4) write(a, '1, 4'hF, 1);
     for (addr_t a = 13'h0A8; a < 13'h0B0; a += 4) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h0B8; a < 13'h0C0; a += 4) read_expect(a, 0, '1, 1);
-    for (addr_t a = 13'h0C8; a < 13'h100; a += 4) read_expect(a, 0, '1, 1);
+    for (addr_t a = 13'h0C8; a < 13'h100; a += 4) if (!is_mapped(a)) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h1000; a < 13'h1010; a += 4) read_expect(a, 0, '1, 1);
 
     // Writes to read-only registers, full and partial strobes
@@ -289,7 +289,7 @@ class fr_tb_tests extends fr_tb_env;
     config_set = clean_config(nrz, gray, precode);
     load_config(config_set);
     set_dp_reset(1'b0);
-    cycles(60);
+    cycles(60 + DETECT_DELAY);
     check_clean_link(nrz, 200);
 
     for (int other = 0; other < 8; other++) begin
@@ -304,7 +304,7 @@ class fr_tb_tests extends fr_tb_env;
     write(FR_MODE, config_set.mode_word(), 4'hF, 0);
     apply();
     write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
-    cycles(60);
+    cycles(60 + DETECT_DELAY);
     check_clean_link(nrz, 200);
     drain();
     pass(500);
@@ -407,7 +407,7 @@ class fr_tb_tests extends fr_tb_env;
       write(FR_FFE_TAP_HI, config_set.tap_word(1), 4'hF, 0);
       write(FR_FFE_CTRL, config_set.ffe_ctrl_word(), 4'hF, 0);
       apply();
-      cycles(8);
+      cycles(8 + DETECT_DELAY);
       clear_counters();
       cycles(60);
       check_snapshot(counts);
@@ -438,7 +438,7 @@ class fr_tb_tests extends fr_tb_env;
     load_config(config_set);
     set_dp_reset(1'b0);
     count_from = 0;
-    cycles(rng.range(20, 60));
+    cycles(DETECT_DELAY + rng.range(20, 60));
 
     // Snapshot alone, then with a clear, at random points
     for (int round = 0; round < 10; round++) begin
@@ -481,14 +481,14 @@ class fr_tb_tests extends fr_tb_env;
     cycles(rng.range(0, 10));
     check_snapshot(counts);
     set_dp_reset(1'b0);
-    cycles(40);
+    cycles(40 + DETECT_DELAY);
     check_snapshot(counts);
     expected = int'(counts.words);
     item = post_dp_reset(1'b1, 1'b0, 0);
     second = post_dp_reset(1'b0, 1'b0, 0);
     note_dp_reset(item, 1'b1);
     note_dp_reset(second, 1'b0);
-    cycles(30);
+    cycles(30 + DETECT_DELAY);
     check_snapshot(counts);
     require(counts.words > longint'(expected), "counts lost across a datapath reset");
     drain();
@@ -505,7 +505,7 @@ class fr_tb_tests extends fr_tb_env;
     config_set = clean_config(1'b0, 1'b0, 1'b0);
     load_config(config_set);
     set_dp_reset(1'b0);
-    cycles(40);
+    cycles(40 + DETECT_DELAY);
     check_clean_link(1'b0, 100);
 
     // Errors from a wrong middle threshold, with reseeds after bad words
@@ -513,7 +513,7 @@ class fr_tb_tests extends fr_tb_env;
     config_set.thresh[1] = 30;
     write(FR_THRESH, config_set.thresh_word(), 4'hF, 0);
     apply();
-    cycles(10);
+    cycles(10 + DETECT_DELAY);
     clear_counters();
     cycles(150);
     check_snapshot(counts);
@@ -542,7 +542,7 @@ class fr_tb_tests extends fr_tb_env;
     config_set.thresh[1] = 0;
     write(FR_THRESH, config_set.thresh_word(), 4'hF, 0);
     apply();
-    cycles(10);
+    cycles(10 + DETECT_DELAY);
     for (int round = 0; round < 4; round++) begin
       write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
       for (int i = 0; i < 6; i++) read_any();
@@ -572,6 +572,7 @@ class fr_tb_tests extends fr_tb_env;
 
     // First lock after a release
     note_dp_reset(post_dp_reset(1'b0, 1'b0, 0), 1'b0);
+    cycles(DETECT_DELAY);
     read_status_burst(16);
     cycles(20);
 
@@ -587,15 +588,18 @@ class fr_tb_tests extends fr_tb_env;
     config_set.thresh[1] = 30;
     write(FR_THRESH, config_set.thresh_word(), 4'hF, 0);
     void'(post(1'b1, FR_CTRL, CTRL_APPLY, 4'hF, 0, 0));
+    cycles(DETECT_DELAY);
     read_status_burst(24);
     config_set.thresh[1] = 0;
     write(FR_THRESH, config_set.thresh_word(), 4'hF, 0);
     void'(post(1'b1, FR_CTRL, CTRL_APPLY, 4'hF, 0, 0));
+    cycles(DETECT_DELAY);
     read_status_burst(24);
 
     // NRZ, where seeding takes more than one word at 16 symbols
     write(FR_MODE, MODE_NRZ, 4'hF, 0);
     void'(post(1'b1, FR_CTRL, CTRL_APPLY, 4'hF, 0, 0));
+    cycles(DETECT_DELAY);
     read_status_burst(24);
     void'(post(1'b1, FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0, 0));
     read_status_burst(16);
@@ -638,12 +642,13 @@ class fr_tb_tests extends fr_tb_env;
       finish(status_read);
       require(status_read.edge_landed == release_edge + 2 + round % 2, "STATUS read off its edge");
 
-      // First valid word RELEASE_LATENCY + RX_LATENCY after the release
-      cycles(RELEASE_LATENCY + RX_LATENCY + 2);
+      // First valid word RELEASE_LATENCY + RX_LATENCY + DETECT_DELAY after
+      // the release
+      cycles(RELEASE_LATENCY + RX_LATENCY + DETECT_DELAY + 2);
       first_valid = 0;
       foreach (valid_edges[i])
       if (first_valid == 0 && valid_edges[i] > release_edge) first_valid = valid_edges[i];
-      require(first_valid == release_edge + RELEASE_LATENCY + RX_LATENCY, $sformatf(
+      require(first_valid == release_edge + RELEASE_LATENCY + RX_LATENCY + DETECT_DELAY, $sformatf(
               "release at edge %0d gave its first word at edge %0d", release_edge, first_valid));
 
       // Traffic with changes, then a datapath reset in the middle of it
@@ -673,7 +678,7 @@ class fr_tb_tests extends fr_tb_env;
     status_read   = post_dp_reset(1'b0, 1'b1, 0);
     note_dp_reset(release_write, 1'b1);
     note_dp_reset(status_read, 1'b0);
-    cycles(30);
+    cycles(30 + DETECT_DELAY);
     drain();
     pass(200);
   endtask
@@ -698,7 +703,7 @@ class fr_tb_tests extends fr_tb_env;
         if (rng.chance(40)) move_code(16);
         else read_any();
       end
-      cycles(rng.range(20, 60));
+      cycles(DETECT_DELAY + rng.range(20, 60));
 
       // A transfer waits through the reset, held in its access phase
       pending = null;
@@ -789,7 +794,7 @@ class fr_tb_tests extends fr_tb_env;
 
     for (int action = 0; action < actions; action++) begin
       case (rng.range(
-          0, 11
+          0, 12
       ))
         0, 1: begin
           if (rng.chance(75)) config_set.nominal(rng, afe_order);
@@ -827,6 +832,11 @@ class fr_tb_tests extends fr_tb_env;
         10: begin
           value = rng.next32();
           write(FR_MODE, value, 4'(rng.range(0, 15)));
+          if (rng.chance(70)) apply();
+        end
+        11: begin
+          write(FR_MLSE, rng.next32(), 4'(rng.range(0, 15)));
+          if (rng.chance(50)) write(FR_MODE, rng.next32() | MODE_MLSE, 4'h1);
           if (rng.chance(70)) apply();
         end
         default: begin

@@ -20,6 +20,13 @@ TB_CDR := tb_loop_latency tb_wrap_full_scale tb_boundary_park tb_boundary_park_j
 
 TB_LOCK_SEEDS := 1 2 3 4 5 6 7 8
 
+# MLSE and run-time modes
+TB_MLSE_CODES := tb_mlse_pam4 tb_mlse_pam4_gray tb_mlse_pam4_precode tb_mlse_pam4_gray_precode \
+                 tb_mlse_nrz tb_mlse_nrz_precode
+
+TB_MODE := tb_mlse_ties tb_mlse_full_scale tb_mode_switch tb_mlse_bubbles tb_mlse_drift \
+           tb_mlse_apply
+
 # ----------------------------------------------------------------------------
 # Layout size, 16 symbols a clock
 # ----------------------------------------------------------------------------
@@ -31,7 +38,10 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                $(foreach seed,1 2 3 4 5 6 7 8,tb_random:$(seed)) \
                $(foreach seed,1 2 3 4 5 6 7 8,tb_random_reset:$(seed)) \
                $(foreach seed,1 2 3 4 5 6 7 8,tb_loss_channel:$(seed)) \
-               $(foreach seed,1 2 3 4 5 6,tb_random_cdr:$(seed))
+               $(foreach seed,1 2 3 4 5 6,tb_random_cdr:$(seed)) \
+               $(foreach test,$(TB_MLSE_CODES),$(test):1) \
+               $(foreach test,$(TB_MODE),$(test):1 $(test):2) \
+               tb_mode_switch:3 tb_mode_switch:4 tb_mlse_ties:3
 
 # ----------------------------------------------------------------------------
 # Product size, 128 symbols a clock
@@ -42,13 +52,15 @@ TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_loss_channel:1 tb_loss_channel:2 \
                 $(foreach seed,$(TB_LOCK_SEEDS),tb_lock_plus:$(seed) tb_lock_minus:$(seed)) \
                 tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 \
-                tb_loop_latency:1 tb_loop_latency:4
+                tb_loop_latency:1 tb_loop_latency:4 \
+                tb_mlse_pam4_gray_precode:3 tb_mlse_nrz:3 \
+                $(foreach test,$(TB_MODE),$(test):3)
 
 # ----------------------------------------------------------------------------
 # Simulator, at 16 symbols
 # ----------------------------------------------------------------------------
 TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
-                tb_lock_minus:1 tb_bubbles:1 tb_manual_steps:1
+                tb_lock_minus:1 tb_bubbles:1 tb_manual_steps:1 tb_mlse_ties:1 tb_mode_switch:1
 
 # ----------------------------------------------------------------------------
 # Known failures
