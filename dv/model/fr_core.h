@@ -133,10 +133,12 @@ typedef struct {
   uint32_t ffe_ctrl;
   uint32_t dfe;
   uint32_t thresh;
+  uint32_t mlse;
 } fr_dp_regs;
 
 typedef struct {
   int nrz;
+  int mlse;
   int gray;
   int precode;
   int order[FR_MAX_GROUPS];
@@ -148,6 +150,7 @@ typedef struct {
   int cursor;
   int h1;
   int thresh[3];
+  int a;
 } fr_fix_set;
 
 typedef struct {
@@ -274,7 +277,7 @@ typedef struct {
 } fr_counters;
 
 /* aligned word in the detector delay, with its own settings */
-#define FR_DETECT_RING 64
+#define FR_DETECT_RING 128
 
 typedef struct {
   fr_fix_set set;
@@ -357,6 +360,7 @@ typedef struct {
   fr_aligned_word aligned[FR_DETECT_RING];
   int64_t         aligned_count;
   int             last_output;
+  int             mlse_spread;
 
   /* words in flight and counts not yet landed */
   fr_out_word    out_queue[FR_QUEUE];

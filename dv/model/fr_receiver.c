@@ -22,11 +22,13 @@ void fr_dp_regs_reset(fr_dp_regs *regs, int groups) {
   regs->ffe_ctrl = FR_FFE_CTRL_RESET;
   regs->dfe = FR_DFE_RESET;
   regs->thresh = FR_THRESH_RESET;
+  regs->mlse = FR_MLSE_RESET;
 }
 
 void fr_fix_set_decode(fr_fix_set *set, const fr_dp_regs *regs, int groups) {
   memset(set, 0, sizeof *set);
   set->nrz = (regs->mode & FR_MODE_NRZ) != 0;
+  set->mlse = (regs->mode & FR_MODE_MLSE) != 0;
   set->gray = (regs->mode & FR_MODE_GRAY) != 0;
   set->precode = (regs->mode & FR_MODE_PRECODE) != 0;
   set->agc = (int)(regs->agc & FR_AGC_MASK);
@@ -45,6 +47,7 @@ void fr_fix_set_decode(fr_fix_set *set, const fr_dp_regs *regs, int groups) {
   set->cursor = (int)((regs->ffe_ctrl >> FR_FFE_CTRL_CURSOR_SHIFT) & FR_FFE_CTRL_CURSOR_MASK);
   set->h1 = fr_sign_extend(regs->dfe & FR_DFE_H1_MASK, 8);
   for (int j = 0; j < 3; j++) set->thresh[j] = fr_sign_extend(regs->thresh >> FR_THRESH_SHIFT(j), 8);
+  set->a = fr_sign_extend(regs->mlse & FR_MLSE_A_MASK, 8);
 }
 
 void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix) {

@@ -16,7 +16,7 @@
  * Stored bits of each register
  * ------------------------------------------------------------------------- */
 #define CTRL_BITS       0x00000001u
-#define MODE_BITS       (FR_MODE_NRZ | FR_MODE_GRAY | FR_MODE_PRECODE)
+#define MODE_BITS       (FR_MODE_NRZ | FR_MODE_MLSE | FR_MODE_GRAY | FR_MODE_PRECODE)
 #define TRIM_BITS       0x0000FFFFu
 #define FFE_CTRL_BITS   0x0000070Fu
 #define THRESH_BITS     0x00FFFFFFu
@@ -111,6 +111,7 @@ static uint32_t *shadow_field(fr_rx_model *rxm, uint32_t offset) {
     case FR_FFE_CTRL:   return &rxm->shadow.ffe_ctrl;
     case FR_DFE:        return &rxm->shadow.dfe;
     case FR_THRESH:     return &rxm->shadow.thresh;
+    case FR_MLSE:       return &rxm->shadow.mlse;
     default:            return NULL;
   }
 }
@@ -140,6 +141,7 @@ static uint32_t stored_bits(const fr_rx_model *rxm, uint32_t offset) {
     case FR_FFE_CTRL:    return FFE_CTRL_BITS;
     case FR_DFE:         return FR_DFE_H1_MASK;
     case FR_THRESH:      return THRESH_BITS;
+    case FR_MLSE:        return FR_MLSE_A_MASK;
     case FR_CDR_MANUAL:  return FR_CDR_MANUAL_CODE_MASK;
     case FR_CDR_CTRL:    return CDR_CTRL_BITS;
     case FR_CDR_FD:      return CDR_FD_BITS;
@@ -180,6 +182,7 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_FFE_CTRL:
     case FR_DFE:
     case FR_THRESH:
+    case FR_MLSE:
     case FR_CDR_MANUAL:
     case FR_CDR_CTRL:
     case FR_CDR_FD:
@@ -406,14 +409,51 @@ static void store_aligned(fr_rx_model *rxm, const fr_fix_set *set, const fr_rx_o
   rxm->aligned_count++;
 }
 
+/* Observation m of the FFE stream. Those before the first aligned word are
+ * y = 0, a = 0 and PAM4. */
+static fr_mlse_obs observation(const fr_rx_model *rxm, int64_t m) {
+  fr_mlse_obs obs = {0, 0, 0};
+  int64_t index = m / rxm->symbols;
+  const fr_aligned_word *entry;
+
+  if (m < 0) return obs;
+  entry = &rxm->aligned[index % FR_DETECT_RING];
+  obs.y = entry->y[m % rxm->symbols];
+  obs.a = entry->set.a;
+  obs.nrz = entry->set.nrz;
+  return obs;
+}
+
+/* Blocks of 16 from the start of the word, each reading its warm-up and
+ * look-ahead from the neighbouring words. A word of fewer than 16 symbols
+ * takes the first decisions of one block. */
+static void detect(fr_rx_model *rxm, int64_t index, int *decision) {
+  int64_t first = index * rxm->symbols;
+
+  for (int start = 0; start < rxm->symbols; start += FR_MLSE_BLOCK) {
+    int64_t m0 = first + start;
+    fr_mlse_obs obs[FR_MLSE_STEPS];
+    int block[FR_MLSE_BLOCK];
+    int spread;
+
+    for (int step = 0; step < FR_MLSE_STEPS; step++) obs[step] = observation(rxm, m0 - FR_MLSE_WARMUP + step);
+    spread = fr_mlse_block(obs, observation(rxm, m0 - FR_MLSE_WARMUP - 1).nrz, block);
+    if (spread > rxm->mlse_spread) rxm->mlse_spread = spread;
+    for (int i = 0; i < FR_MLSE_BLOCK && start + i < rxm->symbols; i++) decision[start + i] = block[i];
+  }
+}
+
+/* The word's own MODE.MLSE selects its detector */
 static void emit(fr_rx_model *rxm, fr_out_word *word, int64_t index) {
   const fr_aligned_word *entry = &rxm->aligned[index % FR_DETECT_RING];
   const fr_fix_set *set = &entry->set;
   int previous = rxm->last_output;
+  int mlse[FR_MAX_SYMBOLS];
 
+  if (set->mlse) detect(rxm, index, mlse);
   memset(word->data, 0, sizeof word->data);
   for (int i = 0; i < rxm->symbols; i++) {
-    int decision = entry->decision[i];
+    int decision = set->mlse ? mlse[i] : entry->decision[i];
     int bits = fr_decode(decision, previous, set->nrz, set->gray, set->precode);
     word->data[i >> 4] |= (uint32_t)bits << (2 * (i & 15));
     previous = decision;

@@ -123,8 +123,9 @@ static void test_registers(void) {
       {FR_CDR_CTRL, 0x00010210}, {FR_CDR_FD, 0x0B0C8000},   {FR_CDR_LOCK, 0x100},   {FR_CDR_ACQ, 0x0},
       {FR_AFE_LATENCY, 0x2},     {FR_CDR_PHASE, 0x0},       {FR_CDR_FREQ, 0x0},     {FR_CNT_SLIP_FWD, 0},
       {FR_CNT_SLIP_BWD, 0},      {FR_CNT_DROPPED, 0},       {FR_DETECT, 0x34},
+      {FR_MLSE, 0x0},
   };
-  static const int unmapped[] = {0x058, 0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0CC, 0x100, 0x1000, 0x1FFC};
+  static const int unmapped[] = {0x058, 0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0CC, 0x100, 0x11C, 0x1000, 0x1FFC};
   static const int read_only[] = {FR_ID,           FR_PARAM,        FR_STATUS,      FR_CNT_WORDS, FR_CNT_PRBS_BITS_HI,
                                   FR_CNT_SLIP_FWD, FR_CNT_SLIP_BWD, FR_CNT_DROPPED, FR_CDR_PHASE, FR_CDR_FREQ,
                                   FR_DETECT};
@@ -165,7 +166,9 @@ static void test_registers(void) {
   CHECK(transfer(&b, 1, FR_ORDER, 0x00000022, 0x1, &data) == 1, "ORDER byte merge repeat");
   CHECK(transfer(&b, 1, FR_FFE_TAP_LO, (int)0xAABBCCDD, 0x2, &data) == 0 && reg_read(&b, FR_FFE_TAP_LO) == 0xCC40,
         "FFE_TAP_LO byte 1");
-  CHECK(reg_write(&b, FR_MODE, 0xFF) == 0 && reg_read(&b, FR_MODE) == 0xD, "MODE reserved bits");
+  CHECK(reg_write(&b, FR_MODE, 0xFF) == 0 && reg_read(&b, FR_MODE) == 0xF, "MODE reserved bits");
+  CHECK(reg_write(&b, FR_MLSE, -2) == 0 && reg_read(&b, FR_MLSE) == 0xFE, "MLSE reserved bits");
+  CHECK(transfer(&b, 1, FR_MLSE, 0x4D00, 0x2, &data) == 0 && reg_read(&b, FR_MLSE) == 0xFE, "MLSE without its byte");
   CHECK(reg_write(&b, FR_FFE_CTRL, -1) == 0 && reg_read(&b, FR_FFE_CTRL) == 0x70F, "FFE_CTRL reserved bits");
   CHECK(reg_write(&b, FR_PRBS_CTRL, -1) == 0 && reg_read(&b, FR_PRBS_CTRL) == 0xFF01FF, "PRBS_CTRL command reads 0");
   CHECK(reg_write(&b, FR_CTRL, 3) == 0 && reg_read(&b, FR_CTRL) == 1, "APPLY reads 0");
@@ -1090,6 +1093,273 @@ static void test_mlse_double(void) {
   CHECK(errors == 0, "double Viterbi from an open start: %d errors", errors);
 }
 
+/* ----------------------------------------------------------------------------
+ * MLSE at the top level
+ * ------------------------------------------------------------------------- */
+static void test_mlse_links(void) {
+  static const char *const keys[] = {"pulse[1]"};
+  static const double values[] = {3.6};
+  static const int writes[] = {FR_MODE, FR_MODE_MLSE, FR_MLSE, 77};
+  static const char *const coded_keys[] = {"pulse[1]", "tx_gray", "tx_precode"};
+  static const double coded_values[] = {3.6, 1, 1};
+  static const int coded_writes[] = {FR_MODE, FR_MODE_MLSE | FR_MODE_GRAY | FR_MODE_PRECODE, FR_MLSE, 77};
+  static const char *const nrz_keys[] = {"pulse[1]", "tx_nrz", "tx_precode"};
+  static const double nrz_values[] = {3.6, 1, 1};
+  static const int nrz_writes[] = {FR_MODE, FR_MODE_MLSE | FR_MODE_NRZ | FR_MODE_PRECODE, FR_MLSE, 77};
+
+  run_link("MLSE on 1 + 0.6D", 16, keys, values, 1, writes, 4);
+  run_link("MLSE on 1 + 0.6D at 128", 128, keys, values, 1, writes, 4);
+  run_link("MLSE with Gray and precode", 16, coded_keys, coded_values, 3, coded_writes, 4);
+  run_link("MLSE NRZ precode", 16, nrz_keys, nrz_values, 3, nrz_writes, 4);
+}
+
+/* Symbol errors of the word on rx_data, for PAM4 without Gray or precode */
+static int word_errors(bench *b, int symbols) {
+  fr_channel *channel = &((fr_model *)b->m)->channel;
+  int errors = 0;
+
+  for (int i = 0; i < symbols; i++) {
+    long long symbol = fr_rx_symbol(b->m, i);
+    int bits = (int)(((uint32_t)fr_rx_data(b->m, i / 16) >> (2 * (i % 16))) & 3u);
+    if (symbol >= 0) errors += bits != fr_channel_tx_level(channel, symbol);
+  }
+  return errors;
+}
+
+/* Follows the words on rx_data for a number of edges. Returns the symbol
+ * errors, and notes repeated or skipped symbols and the errors of the words
+ * before and from the edge given. */
+typedef struct {
+  long last;
+  long disorder;
+  long errors_before;
+  long errors_from;
+  int  words_with_errors;
+} traffic;
+
+static void follow(bench *b, int symbols, int edges, long from_edge, traffic *seen) {
+  for (int i = 0; i < edges; i++) {
+    long edge = b->edge;
+    int errors;
+    tick(b);
+    if (!fr_rx_valid(b->m)) continue;
+    errors = word_errors(b, symbols);
+    if (edge < from_edge) {
+      seen->errors_before += errors;
+      if (edge == from_edge - 1 && errors > 0) seen->words_with_errors++;
+    } else {
+      seen->errors_from += errors;
+    }
+    for (int slot = 0; slot < symbols; slot++) {
+      long symbol = (long)fr_rx_symbol(b->m, slot);
+      if (symbol < 0) continue;
+      seen->disorder += seen->last >= 0 && symbol != seen->last + 1;
+      seen->last = symbol;
+    }
+  }
+}
+
+/* With h1 at 0 the slicer errs on 1 + 0.6D and the MLSE does not, so the
+ * errors of each word show which detector it took */
+static void test_mlse_switch(void) {
+  enum { SYMBOLS = 16, SWITCH = FR_APPLY_LATENCY + FR_RX_LATENCY + FR_DETECT_DELAY };
+  traffic seen = {-1, 0, 0, 0, 0};
+  long apply_edge;
+  bench b;
+
+  start(&b, SYMBOLS, 21);
+  fr_model_set(b.m, "pulse[1]", 3.6);
+  reg_write(&b, FR_MLSE, 77);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_CTRL, 0);
+  follow(&b, SYMBOLS, 100, b.edge + 100, &seen);
+  CHECK(seen.errors_before > 100, "slicer without h1 errs on 1 + 0.6D: %ld errors", seen.errors_before);
+
+  /* to the MLSE: the first MLSE word leaves 61 edges after the APPLY */
+  reg_write(&b, FR_MODE, FR_MODE_MLSE);
+  apply_edge = b.edge;
+  reg_write(&b, FR_CTRL, FR_CTRL_APPLY);
+  memset(&seen, 0, sizeof seen);
+  seen.last = -1;
+  follow(&b, SYMBOLS, 200, apply_edge + SWITCH, &seen);
+  CHECK(seen.words_with_errors == 1 && seen.errors_from == 0, "switch to MLSE at E+61: last slicer word %s, %ld errors after",
+        seen.words_with_errors ? "errs" : "clean", seen.errors_from);
+  CHECK(seen.disorder == 0, "switch to MLSE: %ld symbols out of order", seen.disorder);
+
+  /* and back */
+  reg_write(&b, FR_MODE, 0);
+  apply_edge = b.edge;
+  reg_write(&b, FR_CTRL, FR_CTRL_APPLY);
+  memset(&seen, 0, sizeof seen);
+  seen.last = -1;
+  follow(&b, SYMBOLS, SWITCH, apply_edge + SWITCH, &seen);
+  CHECK(seen.errors_before == 0, "MLSE words up to E+60: %ld errors", seen.errors_before);
+  tick(&b);
+  CHECK(fr_rx_valid(b.m) && word_errors(&b, SYMBOLS) > 0, "first slicer word at E+61 errs");
+  CHECK(seen.disorder == 0, "switch to the slicer: %ld symbols out of order", seen.disorder);
+  CHECK(((fr_model *)b.m)->rx.mlse_spread > 0 && ((fr_model *)b.m)->rx.mlse_spread <= FR_MLSE_SPREAD,
+        "path metric spread %d in the receiver", ((fr_model *)b.m)->rx.mlse_spread);
+  free(b.m);
+}
+
+/* Detector switches under coded traffic, with both detectors right, lose
+ * no PRBS bit */
+static void test_mlse_coded_switch(void) {
+  bench b;
+  int errors;
+  int bits;
+
+  start(&b, 16, 22);
+  fr_model_set(b.m, "pulse[1]", 3.6);
+  fr_model_set(b.m, "tx_gray", 1);
+  fr_model_set(b.m, "tx_precode", 1);
+  reg_write(&b, FR_MLSE, 77);
+  reg_write(&b, FR_DFE, 77);
+  reg_write(&b, FR_MODE, FR_MODE_GRAY | FR_MODE_PRECODE);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 80; i++) tick(&b);
+  reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_CLEAR);
+  for (int round = 0; round < 12; round++) {
+    reg_write(&b, FR_MODE, FR_MODE_GRAY | FR_MODE_PRECODE | ((round & 1) ? 0 : FR_MODE_MLSE));
+    reg_write(&b, FR_CTRL, FR_CTRL_APPLY);
+    for (int i = 0; i < 7 + round; i++) tick(&b);
+  }
+  for (int i = 0; i < 80; i++) tick(&b);
+  reg_write(&b, FR_CNT_CTRL, FR_CNT_CTRL_SNAPSHOT);
+  errors = reg_read(&b, FR_CNT_PRBS_ERR);
+  bits = reg_read(&b, FR_CNT_PRBS_BITS_LO);
+  CHECK(errors == 0 && bits > 200 * 32, "coded detector switches: %d errors in %d bits", errors, bits);
+  CHECK(reg_read(&b, FR_CNT_PRBS_RESEED) == 0, "coded detector switches: no reseed");
+  free(b.m);
+}
+
+/* A second receiver in the test, fed the same ADC words, gives the FFE
+ * stream. The decisions of each word are then formed on that flat stream
+ * with the reference detector and the settings that the test applied, and
+ * must be on rx_data 58 edges after the word was captured. */
+static void test_mlse_stream(void) {
+  enum { SYMBOLS = 16, WORDS = 400, LATENCY = FR_RX_LATENCY + FR_DETECT_DELAY, EDGES = WORDS + 3 + LATENCY };
+  /* edge after the release of the MODE write, then MLSE and APPLY */
+  static const int schedule[][3] = {
+      {40, FR_MODE_MLSE, 60},   {90, FR_MODE_MLSE | FR_MODE_NRZ, 60},  {93, FR_MODE_MLSE, 77},
+      {150, 0, 77},             {153, FR_MODE_MLSE, 77},               {200, FR_MODE_MLSE | FR_MODE_NRZ, -90},
+      {260, FR_MODE_MLSE, -90}, {263, FR_MODE_MLSE | FR_MODE_NRZ, 77}, {266, FR_MODE_MLSE, 77},
+  };
+  static int adc[WORDS][SYMBOLS];
+  static int y[WORDS * SYMBOLS];
+  static int slicer[WORDS * SYMBOLS];
+  static fr_fix_set sets[WORDS];
+  static uint32_t data[EDGES];
+  static int valid[EDGES];
+  fr_dp_regs active[EDGES];
+  fr_dp_regs shadow;
+  fr_fix_rx rx;
+  fr_rx_out out;
+  int entry = 0;
+  int early = 0;
+  int mismatches = 0;
+  int checked = 0;
+  bench b;
+
+  start(&b, SYMBOLS, 24);
+  fr_model_set(b.m, "pulse[1]", 3.6);
+  fr_model_set(b.m, "noise_rms", 1.5);
+  fr_model_set(b.m, "tx_random", 1);
+  fr_dp_regs_reset(&shadow, 8);
+  shadow.mode = FR_MODE_MLSE;
+  shadow.mlse = 77;
+  shadow.dfe = 77;
+  reg_write(&b, FR_MODE, (int)shadow.mode);
+  reg_write(&b, FR_MLSE, (int)shadow.mlse);
+  reg_write(&b, FR_DFE, (int)shadow.dfe);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_CTRL, 0);
+  active[0] = shadow;
+
+  /* word n is captured at offset 3 + n and takes the set active after
+   * offset n */
+  for (int offset = 1; offset < EDGES; offset++) {
+    int phase = (entry < (int)(sizeof schedule / sizeof schedule[0])) ? offset - schedule[entry][0] : -1;
+    active[offset] = active[offset - 1];
+    if (phase == 0) {
+      shadow.mode = (uint32_t)schedule[entry][1];
+      reg_write(&b, FR_MODE, (int)shadow.mode);
+    } else if (phase == 1) {
+      shadow.mlse = (uint32_t)schedule[entry][2] & 0xFFu;
+      reg_write(&b, FR_MLSE, (int)shadow.mlse);
+    } else if (phase == 2) {
+      reg_write(&b, FR_CTRL, FR_CTRL_APPLY);
+      active[offset] = shadow;
+      entry++;
+    } else {
+      tick(&b);
+    }
+    if (offset >= 3 && offset - 3 < WORDS) memcpy(adc[offset - 3], ((fr_model *)b.m)->channel.sample, sizeof adc[0]);
+    valid[offset] = fr_rx_valid(b.m);
+    data[offset] = (uint32_t)fr_rx_data(b.m, 0);
+  }
+  free(b.m);
+
+  /* FFE stream and slicer decisions of the second receiver */
+  fr_fix_rx_start(&rx, SYMBOLS, 8, 0);
+  for (int n = 0; n < WORDS; n++) {
+    fr_fix_set_decode(&sets[n], &active[n], 8);
+    fr_fix_rx_word(&rx, &sets[n], adc[n], &out);
+    memcpy(y + n * SYMBOLS, out.y, sizeof out.y[0] * SYMBOLS);
+    memcpy(slicer + n * SYMBOLS, out.decision, sizeof out.decision[0] * SYMBOLS);
+  }
+
+  for (int offset = 0; offset < 3 + LATENCY; offset++) early += valid[offset];
+  for (int n = 0; n + 1 < WORDS; n++) {
+    fr_mlse_obs obs[FR_MLSE_STEPS];
+    int decision[FR_MLSE_BLOCK];
+    int first = n * SYMBOLS - FR_MLSE_WARMUP;
+    int previous_nrz = (first - 1 < 0) ? 0 : sets[(first - 1) / SYMBOLS].nrz;
+    uint32_t expected = 0;
+
+    for (int step = 0; step < FR_MLSE_STEPS; step++) {
+      int m = first + step;
+      obs[step] = (fr_mlse_obs){0, 0, 0};
+      if (m >= 0) obs[step] = (fr_mlse_obs){y[m], sets[m / SYMBOLS].a, sets[m / SYMBOLS].nrz};
+    }
+    reference_block(obs, previous_nrz, decision);
+    for (int i = 0; i < SYMBOLS; i++) {
+      int d = sets[n].mlse ? decision[i] : slicer[n * SYMBOLS + i];
+      expected |= (uint32_t)(sets[n].nrz ? d >> 1 : d) << (2 * i);
+    }
+    checked++;
+    mismatches += !valid[3 + n + LATENCY] || data[3 + n + LATENCY] != expected;
+  }
+  CHECK(early == 0, "no valid word before the delay fills: %d", early);
+  CHECK(mismatches == 0 && entry == (int)(sizeof schedule / sizeof schedule[0]),
+        "MLSE stream with mode, a and line code switches: %d of %d words differ", mismatches, checked);
+}
+
+/* Under noise the MLSE makes fewer errors than the slicer with h1 */
+static void test_mlse_noise(void) {
+  int errors[2];
+
+  for (int mlse = 0; mlse < 2; mlse++) {
+    traffic seen = {-1, 0, 0, 0, 0};
+    bench b;
+    start(&b, 16, 23);
+    fr_model_set(b.m, "pulse[1]", 3.6);
+    fr_model_set(b.m, "noise_rms", 2.4);
+    reg_write(&b, FR_MLSE, 77);
+    reg_write(&b, FR_DFE, 77);
+    reg_write(&b, FR_MODE, mlse ? FR_MODE_MLSE : 0);
+    reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+    reg_write(&b, FR_CTRL, 0);
+    follow(&b, 16, 3000, b.edge + 3000, &seen);
+    errors[mlse] = (int)seen.errors_before;
+    free(b.m);
+  }
+  printf("Noisy 1 + 0.6D: slicer %d, MLSE %d symbol errors\n", errors[0], errors[1]);
+  CHECK(errors[1] > 0 && errors[1] * 3 < errors[0] * 2, "noisy 1 + 0.6D: slicer %d, MLSE %d errors", errors[0],
+        errors[1]);
+}
+
 int main(void) {
   test_numeric();
   test_mlse_branch();
@@ -1102,6 +1372,11 @@ int main(void) {
   test_registers();
   test_timing();
   test_links();
+  test_mlse_links();
+  test_mlse_switch();
+  test_mlse_coded_switch();
+  test_mlse_noise();
+  test_mlse_stream();
   test_loop();
   test_detector();
   test_slip_stage();
