@@ -312,7 +312,7 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
 
       // Words within reach of a non-constant sample are decided but not held
       // to the reference
-      if (word < first_word + 2) continue;
+      if (constant_from_tag > 0 && word < first_word + 2) continue;
       totals.words++;
       if (outputs[o].data !== expected) begin
         if (totals.mismatches == 0) begin
@@ -404,23 +404,23 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
   // alone or the trims alone
   task apply_case(tie_case_t tie_case, bit mlse);
     fr_tb_config config_set;
-    config_set = constant_config(tie_case.nrz, tie_case.gray, mlse, tie_case.a, tie_case.y);
+    fr_tb_config whole_set;
+    whole_set  = constant_config(tie_case.nrz, tie_case.gray, mlse, tie_case.a, tie_case.y);
+    config_set = shadow_set.copy();
     case (rng.range(0, 3))
-      0: apply_set(config_set);
+      0: apply_set(whole_set);
       1: begin
-        config_set.trim_offset = shadow_set.trim_offset;
+        config_set.mlse_a = whole_set.mlse_a;
         apply_register(config_set, FR_MLSE);
       end
       2: begin
-        config_set.trim_offset = shadow_set.trim_offset;
-        config_set.mlse_a      = shadow_set.mlse_a;
+        config_set.nrz  = whole_set.nrz;
+        config_set.gray = whole_set.gray;
+        config_set.mlse = whole_set.mlse;
         apply_register(config_set, FR_MODE);
       end
       default: begin
-        config_set.nrz    = shadow_set.nrz;
-        config_set.gray   = shadow_set.gray;
-        config_set.mlse   = shadow_set.mlse;
-        config_set.mlse_a = shadow_set.mlse_a;
+        config_set.trim_offset = whole_set.trim_offset;
         foreach (config_set.trim_offset[g]) begin
           write(FR_TRIM + addr_t'(4 * g), config_set.trim_word(g), 4'hF, 0);
         end
