@@ -21,7 +21,6 @@ typedef struct {
   int compares;
   int ties;
   int spread;
-  int first_mismatch;
 } reference_totals_t;
 
 class fr_tb_mode_tests extends fr_tb_cdr_tests;
@@ -288,7 +287,7 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
     int          first_word;
     data_word_t  expected;
     fr_tb_config config_set;
-    totals     = '{0, 0, 0, 0, 0, -1};
+    totals     = '{0, 0, 0, 0, 0};
     reference_stream();
     dfe_last    = 0;
     decode_last = 0;
@@ -316,7 +315,6 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
       totals.words++;
       if (outputs[o].data !== expected) begin
         if (totals.mismatches == 0) begin
-          totals.first_mismatch = o;
           $display("tb: reference word %0d at edge %0d (tag %0d, mode 0x%0h, a %0d): %s", word,
                    outputs[o].at_edge, aligned_tags[word], config_set.mode_word(),
                    config_set.mlse_a, word_difference(expected, outputs[o].data));
@@ -438,7 +436,7 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
     bit                nrz     [VITERBI_STEPS];
     int                decision[VITERBI_BLOCK];
     reference_totals_t totals;
-    totals = '{0, 0, 0, 0, 0, -1};
+    totals = '{0, 0, 0, 0, 0};
     foreach (y[step]) begin
       y[step]   = 0;
       a[step]   = 0;
@@ -571,11 +569,11 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
   // Mode switches under traffic
   // ==========================================================================
   // The receiver takes a new mode by APPLY and the transmitter switches on its
-  // own schedule, up to ten words before or after it. A word in which the
-  // two disagree is garbage to the checker, which then follows section 7.1:
-  // BAD_WORDS bad words in a row, a reseed, and a lock from the word after
-  // the one that brings the 31st seeding bit. WORD_ERRORS is 1, so a garbage
-  // word is bad except by a chance of 2^-16 or less.
+  // own schedule, up to ten words before or after it. The checker may lock on
+  // a word that mixes both codes and then needs BAD_WORDS bad words, a reseed
+  // and its seeding words again, so it must hold its lock from the word
+  // BAD_WORDS + 2 * seeding words - 1 after the first clean one. WORD_ERRORS
+  // is 1, so a garbage word passes as good only by a chance of 2^-16 or less.
   typedef struct {
     int     tag;
     bit     transmitter;
