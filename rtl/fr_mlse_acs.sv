@@ -1,0 +1,147 @@
+// ============================================================================
+// fr_mlse_acs.sv
+// One add-compare-select step of the 4-state trellis
+// ============================================================================
+
+module fr_mlse_acs
+  import fr_pkg::*;
+#(
+    parameter int WEIGHT_W = SAMPLE_W + 4,
+    parameter int HALF_STATES = MLSE_STATES / 2
+) (
+    input  logic                                                   clk,
+    input  logic                                                   in_valid,
+    input  logic        [MLSE_STATES-1:0][   METRIC_W-1:0]         in_metric,
+    input  logic signed [   WEIGHT_W-1:0]                          in_weight,
+    input  logic signed [   WEIGHT_W+1:0]                          in_weight_triple,
+    input  logic        [MLSE_STATES-1:0][HALF_STATES-1:0][SQUARE_W-1:0] in_square,
+    input  logic                                                   in_previous_nrz,
+    output logic        [MLSE_STATES-1:0][   METRIC_W-1:0]         out_metric,
+    output logic        [MLSE_STATES-1:0][            1:0]         out_select
+);
+
+  // Kept as one model for every step, or the simulator build grows with the
+  // step count
+  /* verilator no_inline_module */
+
+  typedef logic [METRIC_W-1:0] metric_t;
+
+  // --------------------------------------------------------------------------
+  // Candidates
+  // --------------------------------------------------------------------------
+  // Each candidate is the carry-save sum of the source metric, the source term
+  // -l(x') * weight and Q(x', x). A negative source term enters as its one's
+  // complement with the +1 in the free low bit of the carry row.
+  metric_t [MLSE_STATES-1:0] source_term;
+  logic    [MLSE_STATES-1:0] source_negative;
+
+  always_comb begin
+    source_term[0]     = metric_t'(in_weight_triple);
+    source_term[1]     = metric_t'(in_weight);
+    source_term[2]     = ~metric_t'(in_weight);
+    source_term[3]     = ~metric_t'(in_weight_triple);
+    source_negative    = 4'b1100;
+  end
+
+  function automatic logic [SQUARE_W-1:0] square_of(
+      input logic [MLSE_STATES-1:0][HALF_STATES-1:0][SQUARE_W-1:0] table_in, input int from,
+      input int to);
+    if (to >= HALF_STATES) begin
+      square_of = table_in[from][to-MLSE_STATES/2];
+    end else begin
+      square_of = table_in[MLSE_STATES-1-from][MLSE_STATES/2-1-to];
+    end
+  endfunction
+
+  metric_t candidate[MLSE_STATES][MLSE_STATES];
+
+  always_comb begin
+    for (int to = 0; to < MLSE_STATES; to++) begin
+      for (int from = 0; from < MLSE_STATES; from++) begin
+        metric_t square;
+        metric_t half_sum;
+        metric_t carry_row;
+        square    = metric_t'(square_of(in_square, from, to));
+        half_sum  = in_metric[from] ^ source_term[from] ^ square;
+        carry_row = ((in_metric[from] & source_term[from]) | (in_metric[from] & square) |
+                     (source_term[from] & square)) << 1;
+        carry_row[0] = source_negative[from];
+        candidate[to][from] = half_sum + carry_row;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Compare
+  // --------------------------------------------------------------------------
+  // below(a, b) is the sign of (a - b) mod 2^16
+  function automatic logic below(input metric_t first, input metric_t second);
+    metric_t difference;
+    difference = first - second;
+    below = difference[METRIC_W-1];
+  endfunction
+
+  logic [MLSE_STATES-1:0][MLSE_STATES-1:0] win;
+
+  always_comb begin
+    for (int to = 0; to < MLSE_STATES; to++) begin
+      logic below_10;
+      logic below_20;
+      logic below_30;
+      logic below_21;
+      logic below_31;
+      logic below_32;
+      below_10    = below(candidate[to][1], candidate[to][0]);
+      below_20    = below(candidate[to][2], candidate[to][0]);
+      below_30    = below(candidate[to][3], candidate[to][0]);
+      below_21    = below(candidate[to][2], candidate[to][1]);
+      below_31    = below(candidate[to][3], candidate[to][1]);
+      below_32    = below(candidate[to][3], candidate[to][2]);
+
+      // NRZ predecessors are states 0 and 3 only
+      win[to][0] = !below_30 && (in_previous_nrz || (!below_10 && !below_20));
+      win[to][1] = !in_previous_nrz && below_10 && !below_21 && !below_31;
+      win[to][2] = !in_previous_nrz && below_20 && below_21 && !below_32;
+      win[to][3] = below_30 && (in_previous_nrz || (below_31 && below_32));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Select
+  // --------------------------------------------------------------------------
+  metric_t [MLSE_STATES-1:0]      metric_next;
+  logic    [MLSE_STATES-1:0][1:0] select_next;
+
+  always_comb begin
+    for (int to = 0; to < MLSE_STATES; to++) begin
+      metric_next[to] = '0;
+      for (int from = 0; from < MLSE_STATES; from++) begin
+        metric_next[to] |= candidate[to][from] & {METRIC_W{win[to][from]}};
+      end
+      select_next[to] = {win[to][2] || win[to][3], win[to][1] || win[to][3]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      out_metric <= metric_next;
+      out_select <= select_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic logic selects_in_nrz_set(input logic [MLSE_STATES-1:0][1:0] selects);
+    selects_in_nrz_set = 1'b1;
+    for (int to = 0; to < MLSE_STATES; to++) begin
+      if (selects[to] != 2'd0 && selects[to] != 2'd3) selects_in_nrz_set = 1'b0;
+    end
+  endfunction
+
+  a_nrz_predecessors :
+  assert property (@(posedge clk) in_valid && in_previous_nrz |-> selects_in_nrz_set(select_next));
+`endif
+
+endmodule

@@ -1,0 +1,257 @@
+// ============================================================================
+// fr_mlse_block.sv
+// Forward pass and register exchange of one sliding block
+// ============================================================================
+
+module fr_mlse_block
+  import fr_pkg::*;
+#(
+    // Valid words after reset until the first step holds a block of a real word
+    parameter  int FILL_WORDS = 1,
+    localparam int WEIGHT_W   = SAMPLE_W + 4
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      in_valid,
+    input  logic           [MLSE_STEPS-1:0][WEIGHT_W-1:0]             in_weight,
+    input  logic           [MLSE_STEPS-1:0][MLSE_STATES-1:0][MLSE_STATES/2-1:0][SQUARE_W-1:0] in_square,
+    input  logic           [MLSE_STEPS-1:0]                           in_previous_nrz,
+    input  logic           [MLSE_STEPS-1:0]                           in_nrz,
+    input  logic           [MLSE_STEPS-1:0][SAMPLE_W-1:0]             in_sample,
+    input  sample_t                                                   in_initial_sample,
+    input  sample_t                                                   in_final_sample,
+    input  logic                                                      in_final_nrz,
+    output logic           [MLSE_BLOCK-1:0][1:0]                      out_decision
+);
+
+  localparam int LAST = MLSE_STEPS - 1;
+  localparam int FIRST_DECISION = MLSE_WARMUP;
+  localparam int LAST_DECISION = MLSE_WARMUP + MLSE_BLOCK - 1;
+
+  typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic [MLSE_STATES-1:0][METRIC_W-1:0] metric_set_t;
+  typedef logic [MLSE_STATES-1:0][1:0] select_set_t;
+  typedef logic [MLSE_STATES-1:0][MLSE_BLOCK-1:0][1:0] path_set_t;
+
+  // --------------------------------------------------------------------------
+  // Source terms, one step ahead
+  // --------------------------------------------------------------------------
+  logic signed [MLSE_STEPS-1:0][WEIGHT_W-1:0] weight;
+  logic signed [MLSE_STEPS-1:0][WEIGHT_W+1:0] weight_triple;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int step = 0; step < MLSE_STEPS; step++) begin
+        weight[step] <= in_weight[step];
+        weight_triple[step] <= (WEIGHT_W + 2)'($signed(in_weight[step])) +
+            ((WEIGHT_W + 2)'($signed(in_weight[step])) <<< 1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Starting metrics
+  // --------------------------------------------------------------------------
+  // Every path metric starts at 0. The stored metric of a state carries
+  // 8 * l(x) * y of the observation before the block, which the source term
+  // of the first step takes off again.
+  metric_set_t initial_metric;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int state = 0; state < MLSE_STATES; state++) begin
+        initial_metric[state] <= metric_t'(8 * (2 * state - 3) * int'(in_initial_sample));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Trellis steps
+  // --------------------------------------------------------------------------
+  metric_set_t metric      [MLSE_STEPS];
+  metric_set_t step_metric [MLSE_STEPS];
+  select_set_t select      [MLSE_STEPS];
+
+  assign step_metric[0] = initial_metric;
+
+  for (genvar step = 1; step < MLSE_STEPS; step++) begin : g_chain
+    assign step_metric[step] = metric[step-1];
+  end
+
+  for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_step
+    fr_mlse_acs u_acs (
+        .clk             (clk),
+        .in_valid        (in_valid),
+        .in_metric       (step_metric[step]),
+        .in_weight       (weight[step]),
+        .in_weight_triple(weight_triple[step]),
+        .in_square       (in_square[step]),
+        .in_previous_nrz (in_previous_nrz[step]),
+        .out_metric      (metric[step]),
+        .out_select      (select[step])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Register exchange
+  // --------------------------------------------------------------------------
+  // The paths run one step behind the metrics, so that the selects reach
+  // them from a register. Entry i of a path is the state at observation
+  // m0 + i. The newest entry of a path inside the block is its own state, and
+  // entries past it are tied to 0 and never read.
+  path_set_t path[FIRST_DECISION:LAST];
+
+  for (genvar step = FIRST_DECISION; step <= LAST; step++) begin : g_path
+    localparam int HELD = (step > LAST_DECISION) ? MLSE_BLOCK : step - FIRST_DECISION;
+
+    if (HELD == 0) begin : g_first
+      for (genvar state = 0; state < MLSE_STATES; state++) begin : g_state
+        assign path[step][state] = {{(MLSE_BLOCK - 1) {2'b00}}, 2'(state)};
+      end
+    end else begin : g_held
+      logic [MLSE_STATES-1:0][HELD-1:0][1:0] held;
+
+      always_ff @(posedge clk) begin
+        if (in_valid) begin
+          for (int state = 0; state < MLSE_STATES; state++) begin
+            for (int entry = 0; entry < HELD; entry++) begin
+              held[state][entry] <= path[step-1][select[step][state]][entry];
+            end
+          end
+        end
+      end
+
+      for (genvar state = 0; state < MLSE_STATES; state++) begin : g_state
+        if (HELD == MLSE_BLOCK) begin : g_full
+          assign path[step][state] = held[state];
+        end else begin : g_growing
+          assign path[step][state] = {{(MLSE_BLOCK - HELD - 1) {2'b00}}, 2'(state), held[state]};
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Best final state
+  // --------------------------------------------------------------------------
+  // The last stored metrics still carry 8 * l(x) * y of the last observation,
+  // which is taken off before the compare. The correction is formed one word
+  // ahead from the sample, which arrives a word early for it.
+  function automatic logic metric_below(input metric_t first, input metric_t second);
+    metric_t difference;
+    difference   = first - second;
+    metric_below = difference[METRIC_W-1];
+  endfunction
+
+  metric_set_t final_correction;
+  metric_set_t final_metric;
+  logic [1:0]  best_next;
+  logic [1:0]  best;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int state = 0; state < MLSE_STATES; state++) begin
+        final_correction[state] <= metric_t'(-8 * (2 * state - 3) * int'(in_final_sample));
+      end
+    end
+  end
+
+  always_comb begin
+    logic below_10;
+    logic below_20;
+    logic below_30;
+    logic below_21;
+    logic below_31;
+    logic below_32;
+    for (int state = 0; state < MLSE_STATES; state++) begin
+      final_metric[state] = metric[LAST][state] + final_correction[state];
+    end
+    below_10 = metric_below(final_metric[1], final_metric[0]);
+    below_20 = metric_below(final_metric[2], final_metric[0]);
+    below_30 = metric_below(final_metric[3], final_metric[0]);
+    below_21 = metric_below(final_metric[2], final_metric[1]);
+    below_31 = metric_below(final_metric[3], final_metric[1]);
+    below_32 = metric_below(final_metric[3], final_metric[2]);
+    if (in_final_nrz) begin
+      best_next = below_30 ? 2'd3 : 2'd0;
+    end else if (below_30 && below_31 && below_32) begin
+      best_next = 2'd3;
+    end else if (below_20 && below_21) begin
+      best_next = 2'd2;
+    end else if (below_10) begin
+      best_next = 2'd1;
+    end else begin
+      best_next = 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      best <= best_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      out_decision <= path[LAST][best];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  int unsigned filled;
+  sample_t     checked_sample[MLSE_STEPS];
+  logic        checked_nrz   [MLSE_STEPS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled <= 0;
+    end else if (in_valid && filled < FILL_WORDS + LAST) begin
+      filled <= filled + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int step = 0; step < MLSE_STEPS; step++) begin
+        checked_sample[step] <= in_sample[step];
+        checked_nrz[step]    <= in_nrz[step];
+      end
+    end
+  end
+
+  // Largest difference of the path metrics of a set. A stored metric still
+  // carries 8 * l(x) * y of its observation unless the sample given is 0.
+  function automatic int spread(input metric_set_t metrics, input sample_t sample, input logic nrz);
+    spread = 0;
+    for (int first = 0; first < MLSE_STATES; first++) begin
+      for (int second = 0; second < MLSE_STATES; second++) begin
+        if (!nrz || ((first == 0 || first == 3) && (second == 0 || second == 3))) begin
+          logic signed [METRIC_W-1:0] difference;
+          difference = METRIC_W'(int'(metrics[first]) - 8 * (2 * first - 3) * int'(sample) -
+                                 int'(metrics[second]) + 8 * (2 * second - 3) * int'(sample));
+          if (int'(difference) > spread) spread = int'(difference);
+        end
+      end
+    end
+  endfunction
+
+  for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_check
+    a_spread_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) filled >= FILL_WORDS + step |-> spread(
+        metric[step], checked_sample[step], checked_nrz[step]
+    ) <= SPREAD_BOUND);
+  end
+
+  a_final_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) filled >= FILL_WORDS + LAST |-> spread(
+      final_metric, '0, in_final_nrz
+  ) <= SPREAD_BOUND);
+
+  a_best_in_set :
+  assert property (@(posedge clk) in_final_nrz |-> best_next inside {2'd0, 2'd3});
+`endif
+
+endmodule
