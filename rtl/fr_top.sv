@@ -53,6 +53,10 @@ module fr_top
   fr_status_t    status;
   fr_count_inc_t count_inc;
 
+  // No histogram is built yet to take its clear command
+  logic          unused_hist_clear;
+  assign unused_hist_clear = cmd.hist_clear;
+
   fr_regs #(
       .req_t(req_t),
       .rsp_t(rsp_t)
@@ -141,16 +145,74 @@ module fr_top
   );
 
   // --------------------------------------------------------------------------
+  // MLSE
+  // --------------------------------------------------------------------------
+  decision_word_t mlse_decision;
+
+  fr_mlse u_mlse (
+      .clk         (clk),
+      .rst_n       (dp_rst_n),
+      .in_valid    (ffe_valid),
+      .in_data     (ffe_data),
+      .in_cfg      (ffe_cfg),
+      .out_decision(mlse_decision)
+  );
+
+  // --------------------------------------------------------------------------
+  // Detector delay and select
+  // --------------------------------------------------------------------------
+  // The FFE count leaves an edge after its word, so one register puts it
+  // beside the DFE outputs of the same word.
+  logic [BIT_COUNT_W-1:0] dfe_sat_count;
+
+  fr_delay #(
+      .WIDTH(BIT_COUNT_W),
+      .DEPTH(1)
+  ) u_sat_count_align (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data (ffe_sat_count),
+      .out_data(dfe_sat_count)
+  );
+
+  logic                             detect_valid;
+  decision_word_t                   detect_decision;
+  fr_mode_t                         detect_mode;
+  logic           [BIT_COUNT_W-1:0] detect_sat_count;
+
+  fr_detect u_detect (
+      .clk             (clk),
+      .rst_n           (dp_rst_n),
+      .in_valid        (dfe_valid),
+      .in_dfe_decision (dfe_decision),
+      .in_cfg          (dfe_cfg),
+      .in_sat_count    (dfe_sat_count),
+      .in_mlse_decision(mlse_decision),
+      .out_valid       (detect_valid),
+      .out_decision    (detect_decision),
+      .out_mode        (detect_mode),
+      .out_sat_count   (detect_sat_count)
+  );
+
+  // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
-  fr_mode_t rx_mode;
+  // Only the mode passes the detector delay, because it is the one setting
+  // that the decoder reads.
+  fr_dp_cfg_t decode_cfg;
+  fr_mode_t   rx_mode;
+
+  always_comb begin
+    decode_cfg      = '0;
+    decode_cfg.mode = detect_mode;
+  end
 
   fr_decode u_decode (
       .clk        (clk),
       .rst_n      (dp_rst_n),
-      .in_valid   (dfe_valid),
-      .in_decision(dfe_decision),
-      .in_cfg     (dfe_cfg),
+      .in_valid   (detect_valid),
+      .in_decision(detect_decision),
+      .in_cfg     (decode_cfg),
       .out_valid  (rx_valid),
       .out_data   (rx_data),
       .out_mode   (rx_mode)
@@ -208,14 +270,14 @@ module fr_top
   // --------------------------------------------------------------------------
   // Every increment reaches the counters in the cycle before edge r+4, where r
   // is the word's edge on rx_data. The PRBS checker meets that by itself, and
-  // the FFE count leaves four edges after capture.
+  // the FFE count leaves the detector delay an edge before its word reaches
+  // rx_data.
   localparam int WORD_COUNT_DELAY = COUNT_LATENCY - 1;
   localparam int SLIP_COUNT_DELAY = RX_LATENCY + COUNT_LATENCY - 2;
-  localparam int FFE_COUNT_DELAY = RX_LATENCY - 4 + COUNT_LATENCY - 1;
+  localparam int FFE_COUNT_DELAY = COUNT_LATENCY;
 
   logic                   word_count_inc;
   logic [BIT_COUNT_W-1:0] ffe_sat_inc;
-
 
   fr_delay #(
       .WIDTH(1),
@@ -233,7 +295,7 @@ module fr_top
   ) u_ffe_count_delay (
       .clk     (clk),
       .rst_n   (dp_rst_n),
-      .in_data (ffe_sat_count),
+      .in_data (detect_sat_count),
       .out_data(ffe_sat_inc)
   );
 
@@ -284,8 +346,8 @@ module fr_top
     status.cdr_locked  = cdr_locked;
     status.cdr_phase   = cdr_phase;
     status.cdr_freq    = cdr_freq;
+    status.hist_busy   = 1'b0;
   end
-
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -299,6 +361,10 @@ module fr_top
 
   a_rx_known :
   assert property (@(posedge clk) disable iff (!sys_rst_n) !$isunknown(rx_valid));
+
+  // Saturations are counted only for words that reach rx_data
+  a_saturation_with_word :
+  assert property (@(posedge clk) disable iff (!dp_rst_n) ffe_sat_inc != '0 |-> word_count_inc);
 
   a_code_known :
   assert property (@(posedge clk) disable iff (!sys_rst_n) !$isunknown(pi_code));

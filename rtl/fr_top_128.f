@@ -9,6 +9,7 @@
 rtl/fr_pkg.sv
 rtl/fr_reset_sync.sv
 rtl/fr_delay.sv
+rtl/fr_word_delay.sv
 
 // Registers
 rtl/fr_counters.sv
@@ -23,9 +24,14 @@ rtl/fr_ingress.sv
 rtl/fr_ffe.sv
 rtl/fr_dfe_resolver.sv
 rtl/fr_dfe.sv
+rtl/fr_mlse_line.sv
+rtl/fr_mlse_acs.sv
+rtl/fr_mlse_block.sv
+rtl/fr_mlse.sv
 rtl/fr_cdr_detector.sv
 rtl/fr_cdr_loop.sv
 rtl/fr_cdr_tracker.sv
+rtl/fr_detect.sv
 rtl/fr_decode.sv
 
 // Monitor and clock recovery
