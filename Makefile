@@ -117,6 +117,23 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
 
+# MLSE unit testbench at both sizes, with the model's sliding block over DPI.
+# The 128-symbol bench runs shorter segments to hold its run time.
+MLSE_UNIT_LIST := dv/unit/mlse/mlse_unit.f
+MLSE_UNIT_DIR   = $(BUILD)/unit_mlse$(1)
+MLSE_DPI_OBJ   := $(MODEL_DIR)/tb_mlse_dpi.o
+
+$(MLSE_DPI_OBJ): dv/unit/mlse/tb_mlse_dpi.c $(MODEL_H)
+	@mkdir -p $(@D)
+	$(CC) $(CFLAGS) -fPIC $(addprefix -I,$(C_INCLUDES)) -c -o $@ $<
+
+VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                 -Wno-fatal --x-assign unique --x-initial unique \
+                 +define+FR_SYMBOLS=$(1) --top-module tb_mlse \
+                 -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
+                 $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
+                 $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
 # exits 0 and, unless LINE is empty, a line of its log begins with LINE.
@@ -163,16 +180,19 @@ test-build:
 	@echo "builds"
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
-	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
-	build model $(MAKE) --no-print-directory $(MODEL_LIB); \
+	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
+	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse; \
+	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
+	build unit_mlse16 $(call VERILATOR_MLSE,16) & \
+	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE and slip stage unit testbenches
+# DFE, slip stage and MLSE unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@$(RECORD); \
@@ -182,6 +202,13 @@ test-unit:
 	  for seed in 1 2; do \
 	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	done; \
+	for size in 16 128; do \
+	  segments=; [ $$size = 128 ] && segments=+segment_words=24; \
+	  for seed in 1 2; do \
+	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
+	      +seed=$$seed $$segments +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
 

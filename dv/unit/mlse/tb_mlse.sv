@@ -16,7 +16,6 @@ module tb_mlse;
   import "DPI-C" function int fr_mlse_tb_decision(input int index);
 
   localparam int REPORT_LIMIT = 10;
-  localparam int SEGMENT_WORDS = 90;
   localparam int FLUSH_WORDS = DETECT_WORDS + 2;
 
   typedef enum int {
@@ -126,6 +125,7 @@ module tb_mlse;
   // --------------------------------------------------------------------------
   // Words are driven at the falling edge. Word j taken at edge c is checked
   // at the falling edge after c+1, where the output holds word j - 52.
+  int   segment_words;
   int   next_word;
   int   pending   [$];
   kind_t kind;
@@ -271,6 +271,8 @@ module tb_mlse;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // Shorter segments for the slower builds
+    if (!$value$plusargs("segment_words=%d", segment_words)) segment_words = 90;
     void'($urandom(seed));
     rst_n    = 1'b0;
     in_valid = 1'b0;
@@ -282,15 +284,15 @@ module tb_mlse;
     repeat (3) tick(1'b1);
 
     // Directed: ties, the full-scale corner, then every kind under every gap
-    run_segment(ZERO, STEADY, SEGMENT_WORDS);
-    run_segment(TIE, EVERY_WORD, SEGMENT_WORDS);
-    run_segment(CORNER, STEADY, SEGMENT_WORDS);
+    run_segment(ZERO, STEADY, segment_words);
+    run_segment(TIE, EVERY_WORD, segment_words);
+    run_segment(CORNER, STEADY, segment_words);
     for (int gap = 0; gap < GAP_KINDS; gap++) begin
       for (int segment = 0; segment < KINDS; segment++) begin
-        run_segment(kind_t'(segment), gaps_t'(gap), SEGMENT_WORDS / 3);
+        run_segment(kind_t'(segment), gaps_t'(gap), (segment_words + 2) / 3);
       end
     end
-    run_segment(CHANNEL, STEADY, SEGMENT_WORDS);
+    run_segment(CHANNEL, STEADY, segment_words);
 
     // Reset with words in flight, then random segments
     for (int round = 0; round < 4; round++) begin
@@ -298,7 +300,7 @@ module tb_mlse;
       resets++;
       for (int segment = 0; segment < 6; segment++) begin
         run_segment(kind_t'($urandom_range(0, KINDS - 1)), gaps_t'($urandom_range(0, GAP_KINDS - 1)),
-                    $urandom_range(5, SEGMENT_WORDS));
+                    $urandom_range(5, segment_words));
       end
     end
     run_segment(UNIFORM, RANDOM_GAPS, FLUSH_WORDS);
