@@ -27,6 +27,8 @@ package fr_regs_pkg;
   localparam address_t FFE_CTRL_OFFSET = 13'h048;
   localparam address_t DFE_OFFSET = 13'h04C;
   localparam address_t THRESH_OFFSET = 13'h050;
+  localparam address_t MLSE_OFFSET = 13'h054;
+  localparam address_t LEVEL_OFFSET = 13'h058;
   localparam address_t CDR_MANUAL_OFFSET = 13'h060;
   localparam address_t CDR_CTRL_OFFSET = 13'h064;
   localparam address_t CDR_FD_OFFSET = 13'h068;
@@ -46,6 +48,19 @@ package fr_regs_pkg;
   localparam address_t AFE_LATENCY_OFFSET = 13'h0B4;
   localparam address_t CDR_PHASE_OFFSET = 13'h0C0;
   localparam address_t CDR_FREQ_OFFSET = 13'h0C4;
+  localparam address_t DETECT_OFFSET = 13'h0C8;
+  localparam address_t ADAPT_CTRL_OFFSET = 13'h100;
+  localparam address_t ADAPT_STEP_OFFSET = 13'h104;
+  localparam address_t LIVE_TAP_LO_OFFSET = 13'h110;
+  localparam address_t LIVE_TAP_HI_OFFSET = 13'h114;
+  localparam address_t LIVE_DFE_OFFSET = 13'h118;
+  localparam address_t LIVE_MLSE_OFFSET = 13'h11C;
+  localparam address_t LIVE_THRESH_OFFSET = 13'h120;
+  localparam address_t LIVE_LEVEL_OFFSET = 13'h124;
+  localparam address_t LIVE_AGC_OFFSET = 13'h128;
+  localparam address_t HIST_CTRL_OFFSET = 13'h140;
+  localparam address_t HIST_STATUS_OFFSET = 13'h144;
+  localparam address_t HIST_BASE = 13'h1000;
 
   localparam word_t ID_VALUE = 32'h4652_0001;
 
@@ -57,6 +72,11 @@ package fr_regs_pkg;
   localparam word_t FFE_CTRL_RESET = 32'h0000_0006;
   localparam word_t DFE_RESET = 32'h0000_0000;
   localparam word_t THRESH_RESET = 32'h0030_00D0;
+  localparam word_t MLSE_RESET = 32'h0000_0000;
+  localparam word_t LEVEL_RESET = 32'h4818_E8B8;
+  localparam word_t ADAPT_CTRL_RESET = 32'h0000_0000;
+  localparam word_t ADAPT_STEP_RESET = 32'h0006_6666;
+  localparam word_t HIST_CTRL_RESET = 32'h0000_0000;
   localparam word_t PRBS_CTRL_RESET = 32'h0004_0000 | word_t'(SYMBOLS / 2);
 
   // --------------------------------------------------------------------------
@@ -93,6 +113,20 @@ package fr_regs_pkg;
   localparam int FD_STEP_LSB = 0;
   localparam int OPEN_MIN_LSB = 16;
   localparam int CLOSE_WORDS_LSB = 24;
+  localparam int MODE_MLSE_BIT = 1;
+  localparam int ADAPT_TAP_EN_LSB = 0;
+  localparam int ADAPT_H1_EN_BIT = 8;
+  localparam int ADAPT_A_EN_BIT = 9;
+  localparam int ADAPT_LEVEL_EN_BIT = 10;
+  localparam int ADAPT_AGC_EN_BIT = 11;
+  localparam int ADAPT_TAP_STEP_LSB = 0;
+  localparam int ADAPT_H1_STEP_LSB = 4;
+  localparam int ADAPT_A_STEP_LSB = 8;
+  localparam int ADAPT_LEVEL_STEP_LSB = 12;
+  localparam int ADAPT_AGC_STEP_LSB = 16;
+  localparam int HIST_RUN_BIT = 0;
+  localparam int HIST_CLEAR_BIT = 1;
+  localparam int HIST_BUSY_BIT = 0;
 
   localparam int COUNT_W = 32;
   localparam int BITS_COUNT_W = 48;
@@ -141,6 +175,7 @@ package fr_regs_pkg;
     logic              ffe_ctrl;
     logic              dfe;
     logic              thresh;
+    logic              mlse;
     logic              cdr_manual;
     logic              prbs_ctrl;
     logic              cdr_ctrl;
@@ -205,6 +240,7 @@ package fr_regs_pkg;
     for (int j = 0; j < THRESHOLDS; j++) begin
       value.thresh[j] = THRESH_RESET[SAMPLE_W*j+:SAMPLE_W];
     end
+    value.mlse_a = MLSE_RESET[COEF_W-1:0];
     return value;
   endfunction
 

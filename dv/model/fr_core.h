@@ -133,10 +133,12 @@ typedef struct {
   uint32_t ffe_ctrl;
   uint32_t dfe;
   uint32_t thresh;
+  uint32_t mlse;
 } fr_dp_regs;
 
 typedef struct {
   int nrz;
+  int mlse;
   int gray;
   int precode;
   int order[FR_MAX_GROUPS];
@@ -148,6 +150,7 @@ typedef struct {
   int cursor;
   int h1;
   int thresh[3];
+  int a;
 } fr_fix_set;
 
 typedef struct {
@@ -172,6 +175,8 @@ void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix);
  * Receivers
  * ------------------------------------------------------------------------- */
 typedef struct {
+  int     y[FR_MAX_SYMBOLS];
+  double  y_double[FR_MAX_SYMBOLS];
   int     decision[FR_MAX_SYMBOLS];
   int     symbol_bits[FR_MAX_SYMBOLS];
   int     z[FR_MAX_SYMBOLS];
@@ -239,6 +244,7 @@ void fr_prbs_word(fr_prbs *prbs, const uint32_t *data, int symbols, int nrz, int
 typedef struct {
   int64_t  edge;
   int      valid;
+  int      dropped;
   int      slip;
   uint32_t data[FR_WORD_CHUNKS];
   int64_t  symbol[FR_MAX_SYMBOLS];
@@ -269,6 +275,17 @@ typedef struct {
   uint64_t slip_backward;
   uint64_t dropped;
 } fr_counters;
+
+/* aligned word in the detector delay, with its own settings */
+#define FR_DETECT_RING 128
+
+typedef struct {
+  fr_fix_set set;
+  int        y[FR_MAX_SYMBOLS];
+  int        decision[FR_MAX_SYMBOLS];
+  int64_t    symbol[FR_MAX_SYMBOLS];
+  int        saturated;
+} fr_aligned_word;
 
 /* detector output of one accepted ADC word on its way to the loop */
 typedef struct {
@@ -338,6 +355,12 @@ typedef struct {
   int           first_word;
   int64_t       slip_edge[FR_QUEUE];
   int           slip_kind[FR_QUEUE];
+
+  /* detector delay, in aligned words since release */
+  fr_aligned_word aligned[FR_DETECT_RING];
+  int64_t         aligned_count;
+  int             last_output;
+  int             mlse_spread;
 
   /* words in flight and counts not yet landed */
   fr_out_word    out_queue[FR_QUEUE];

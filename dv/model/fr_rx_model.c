@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "fr_core.h"
+#include "fr_mlse.h"
 #include "fr_regs.h"
 
 #define MAX_32 0xFFFFFFFFull
@@ -15,7 +16,7 @@
  * Stored bits of each register
  * ------------------------------------------------------------------------- */
 #define CTRL_BITS       0x00000001u
-#define MODE_BITS       (FR_MODE_NRZ | FR_MODE_GRAY | FR_MODE_PRECODE)
+#define MODE_BITS       (FR_MODE_NRZ | FR_MODE_MLSE | FR_MODE_GRAY | FR_MODE_PRECODE)
 #define TRIM_BITS       0x0000FFFFu
 #define FFE_CTRL_BITS   0x0000070Fu
 #define THRESH_BITS     0x00FFFFFFu
@@ -110,6 +111,7 @@ static uint32_t *shadow_field(fr_rx_model *rxm, uint32_t offset) {
     case FR_FFE_CTRL:   return &rxm->shadow.ffe_ctrl;
     case FR_DFE:        return &rxm->shadow.dfe;
     case FR_THRESH:     return &rxm->shadow.thresh;
+    case FR_MLSE:       return &rxm->shadow.mlse;
     default:            return NULL;
   }
 }
@@ -139,6 +141,7 @@ static uint32_t stored_bits(const fr_rx_model *rxm, uint32_t offset) {
     case FR_FFE_CTRL:    return FFE_CTRL_BITS;
     case FR_DFE:         return FR_DFE_H1_MASK;
     case FR_THRESH:      return THRESH_BITS;
+    case FR_MLSE:        return FR_MLSE_A_MASK;
     case FR_CDR_MANUAL:  return FR_CDR_MANUAL_CODE_MASK;
     case FR_CDR_CTRL:    return CDR_CTRL_BITS;
     case FR_CDR_FD:      return CDR_FD_BITS;
@@ -167,6 +170,7 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_CNT_DROPPED:
     case FR_CDR_PHASE:
     case FR_CDR_FREQ:
+    case FR_DETECT:
       return ACCESS_RO;
     case FR_CTRL:
     case FR_MODE:
@@ -178,6 +182,7 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_FFE_CTRL:
     case FR_DFE:
     case FR_THRESH:
+    case FR_MLSE:
     case FR_CDR_MANUAL:
     case FR_CDR_CTRL:
     case FR_CDR_FD:
@@ -220,6 +225,7 @@ static uint32_t read_register(fr_rx_model *rxm, uint32_t offset) {
     case FR_PRBS_CTRL:        return rxm->prbs_ctrl;
     case FR_CDR_PHASE:        return rxm->loop.phase;
     case FR_CDR_FREQ:         return (uint32_t)rxm->loop.freq;
+    case FR_DETECT:           return FR_DETECT_WORDS & FR_DETECT_WORDS_MASK;
     case FR_CNT_WORDS:        return (uint32_t)rxm->snapshot.words;
     case FR_CNT_FFE_SAT:      return (uint32_t)rxm->snapshot.ffe_sat;
     case FR_CNT_PRBS_ERR:     return (uint32_t)rxm->snapshot.prbs_err;
@@ -371,7 +377,7 @@ static void deliver(fr_rx_model *rxm) {
   entry->prbs_reseed = (uint64_t)result.reseed;
   entry->slip_forward = word->slip == FR_SLIP_FORWARD;
   entry->slip_backward = word->slip == FR_SLIP_BACKWARD;
-  entry->dropped = !word->valid;
+  entry->dropped = word->dropped;
   entry->locked = rxm->prbs.locked;
   rxm->count_count++;
 
@@ -391,37 +397,105 @@ static int take_slip(fr_rx_model *rxm) {
   return kind;
 }
 
+/* Aligned word j enters the delay, and word j - DETECT_WORDS leaves it */
+static void store_aligned(fr_rx_model *rxm, const fr_fix_set *set, const fr_rx_out *out) {
+  fr_aligned_word *entry = &rxm->aligned[rxm->aligned_count % FR_DETECT_RING];
+
+  entry->set = *set;
+  memcpy(entry->y, out->y, sizeof entry->y);
+  memcpy(entry->decision, out->decision, sizeof entry->decision);
+  memcpy(entry->symbol, out->symbol, sizeof entry->symbol);
+  entry->saturated = out->saturated;
+  rxm->aligned_count++;
+}
+
+/* Observation m of the FFE stream. Those before the first aligned word are
+ * y = 0, a = 0 and PAM4. */
+static fr_mlse_obs observation(const fr_rx_model *rxm, int64_t m) {
+  fr_mlse_obs obs = {0, 0, 0};
+  int64_t index = m / rxm->symbols;
+  const fr_aligned_word *entry;
+
+  if (m < 0) return obs;
+  entry = &rxm->aligned[index % FR_DETECT_RING];
+  obs.y = entry->y[m % rxm->symbols];
+  obs.a = entry->set.a;
+  obs.nrz = entry->set.nrz;
+  return obs;
+}
+
+/* Blocks of 16 from the start of the word, each reading its warm-up and
+ * look-ahead from the neighbouring words. A word of fewer than 16 symbols
+ * takes the first decisions of one block. */
+static void detect(fr_rx_model *rxm, int64_t index, int *decision) {
+  int64_t first = index * rxm->symbols;
+
+  for (int start = 0; start < rxm->symbols; start += FR_MLSE_BLOCK) {
+    int64_t m0 = first + start;
+    fr_mlse_obs obs[FR_MLSE_STEPS];
+    int block[FR_MLSE_BLOCK];
+    int spread;
+
+    for (int step = 0; step < FR_MLSE_STEPS; step++) obs[step] = observation(rxm, m0 - FR_MLSE_WARMUP + step);
+    spread = fr_mlse_block(obs, observation(rxm, m0 - FR_MLSE_WARMUP - 1).nrz, block);
+    if (spread > rxm->mlse_spread) rxm->mlse_spread = spread;
+    for (int i = 0; i < FR_MLSE_BLOCK && start + i < rxm->symbols; i++) decision[start + i] = block[i];
+  }
+}
+
+/* The word's own MODE.MLSE selects its detector */
+static void emit(fr_rx_model *rxm, fr_out_word *word, int64_t index) {
+  const fr_aligned_word *entry = &rxm->aligned[index % FR_DETECT_RING];
+  const fr_fix_set *set = &entry->set;
+  int previous = rxm->last_output;
+  int mlse[FR_MAX_SYMBOLS];
+
+  if (set->mlse) detect(rxm, index, mlse);
+  memset(word->data, 0, sizeof word->data);
+  for (int i = 0; i < rxm->symbols; i++) {
+    int decision = set->mlse ? mlse[i] : entry->decision[i];
+    int bits = fr_decode(decision, previous, set->nrz, set->gray, set->precode);
+    word->data[i >> 4] |= (uint32_t)bits << (2 * (i & 15));
+    previous = decision;
+  }
+  rxm->last_output = previous;
+  memcpy(word->symbol, entry->symbol, sizeof word->symbol);
+  word->nrz = set->nrz;
+  word->saturated = entry->saturated;
+  word->valid = 1;
+}
+
 static void accept(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   /* edge + 1 and edge - 3 name the same one of the four history slots */
   const fr_dp_regs *regs = &rxm->active_history[(rxm->edge + 1) % (FR_APPLY_LATENCY + 1)];
   fr_out_word *word = &rxm->out_queue[(rxm->out_head + rxm->out_count) % FR_QUEUE];
   fr_loop_entry *loop = &rxm->loop_queue[(rxm->loop_head + rxm->loop_count) % FR_QUEUE];
   int slip = take_slip(rxm);
+  int aligned;
   fr_fix_set set;
+  fr_rx_out out;
 
   /* The first word after a release has no accepted word before it */
   if (rxm->first_word) slip = FR_SLIP_NONE;
   rxm->first_word = 0;
-  fr_rx_out out;
 
   fr_fix_set_decode(&set, regs, rxm->groups);
-  word->valid = fr_fix_rx_slip_word(&rxm->rx, &set, adc, adc_symbol, slip, &out);
+  aligned = fr_fix_rx_slip_word(&rxm->rx, &set, adc, adc_symbol, slip, &out);
+  word->valid = 0;
+  word->dropped = !aligned;
   word->slip = slip;
   word->edge = rxm->edge + FR_RX_LATENCY;
   rxm->out_count++;
 
   loop->edge = rxm->edge + FR_LOOP_LATENCY;
-  loop->valid = word->valid;
-  loop->detector = word->valid ? out.detector : 0;
-  loop->open = word->valid ? out.open : 0;
+  loop->valid = aligned;
+  loop->detector = aligned ? out.detector : 0;
+  loop->open = aligned ? out.open : 0;
   rxm->loop_count++;
-  if (!word->valid) return;
+  if (!aligned) return;
 
-  memset(word->data, 0, sizeof word->data);
-  for (int i = 0; i < rxm->symbols; i++) word->data[i >> 4] |= (uint32_t)out.symbol_bits[i] << (2 * (i & 15));
-  memcpy(word->symbol, out.symbol, sizeof word->symbol);
-  word->nrz = set.nrz;
-  word->saturated = out.saturated;
+  store_aligned(rxm, &set, &out);
+  if (rxm->aligned_count > FR_DETECT_DELAY) emit(rxm, word, rxm->aligned_count - 1 - FR_DETECT_DELAY);
 }
 
 /* ----------------------------------------------------------------------------
@@ -614,6 +688,8 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   rxm->in_reset = rxm->dp_reset || (rxm->edge - rxm->clear_edge < FR_RELEASE_LATENCY - 1);
   if (was_in_reset && !rxm->in_reset) {
     rxm->first_word = 1;
+    rxm->aligned_count = 0;
+    rxm->last_output = 0;
     fr_fix_rx_start(&rxm->rx, rxm->symbols, rxm->groups, (int)rxm->align);
     fr_prbs_seed(&rxm->prbs);
   }
