@@ -986,12 +986,15 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     after = base_name == "tb_slip_after_rst_n" ? "rst_n" : "a datapath reset";
     require(track_unwrapped == SLIP_APPROACH, $sformatf(
             "u = %0d before the slip, not %0d", track_unwrapped, SLIP_APPROACH));
+
+    // The words sampled on the way up leave the detector delay first
+    cycles(DETECT_WORDS);
     write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
     cycles(8);
     clear_counters();
     forward_before = forward_slips;
     ramp_code_by(10, 1);
-    cycles(40);
+    cycles(40 + DETECT_WORDS);
     check_snapshot(counts);
     read(FR_STATUS, status, 0);
     $display(
@@ -1131,7 +1134,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     load_config(equalizer_config(with_h1));
     write(FR_ALIGN, rng.range(0, SYMBOLS - 1), 4'hF, 0);
     set_dp_reset(1'b0);
-    cycles(20);
+    cycles(20 + DETECT_WORDS);
     write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
     cycles(8);
     clear_counters();
@@ -1149,7 +1152,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
                 "%0d PRBS errors by apply %0d of taps and h1", counts.prbs_err, round + 1));
       end
     end
-    cycles(20);
+    cycles(20 + DETECT_WORDS);
     check_snapshot(counts);
     read(FR_STATUS, status, 0);
     $display(
