@@ -12,8 +12,7 @@ module fr_mlse_acs
     input  logic                                                   clk,
     input  logic                                                   in_valid,
     input  logic        [MLSE_STATES-1:0][   METRIC_W-1:0]         in_metric,
-    input  logic signed [   WEIGHT_W-1:0]                          in_weight,
-    input  logic signed [   WEIGHT_W+1:0]                          in_weight_triple,
+    input  logic        [MLSE_STATES-1:0][   WEIGHT_W+1:0]         in_source,
     input  logic        [MLSE_STATES-1:0][HALF_STATES-1:0][SQUARE_W-1:0] in_square,
     input  logic                                                   in_previous_nrz,
     output logic        [MLSE_STATES-1:0][   METRIC_W-1:0]         out_metric,
@@ -29,44 +28,25 @@ module fr_mlse_acs
   // --------------------------------------------------------------------------
   // Candidates
   // --------------------------------------------------------------------------
-  // Each candidate is the carry-save sum of the source metric, the source term
-  // -l(x') * weight and Q(x', x). A negative source term enters as its one's
-  // complement with the +1 in the free low bit of the carry row.
-  metric_t [MLSE_STATES-1:0] source_term;
-  logic    [MLSE_STATES-1:0] source_negative;
-
-  always_comb begin
-    source_term[0]     = metric_t'(in_weight_triple);
-    source_term[1]     = metric_t'(in_weight);
-    source_term[2]     = ~metric_t'(in_weight);
-    source_term[3]     = ~metric_t'(in_weight_triple);
-    source_negative    = 4'b1100;
-  end
-
   function automatic logic [SQUARE_W-1:0] square_of(
       input logic [MLSE_STATES-1:0][HALF_STATES-1:0][SQUARE_W-1:0] table_in, input int from,
       input int to);
     if (to >= HALF_STATES) begin
-      square_of = table_in[from][to-MLSE_STATES/2];
+      square_of = table_in[from][to-HALF_STATES];
     end else begin
-      square_of = table_in[MLSE_STATES-1-from][MLSE_STATES/2-1-to];
+      square_of = table_in[MLSE_STATES-1-from][HALF_STATES-1-to];
     end
   endfunction
 
+  // Written as plain sums on purpose. A carry-save row written out by hand
+  // kept synthesis from timing the candidate and compare adders as one tree.
   metric_t candidate[MLSE_STATES][MLSE_STATES];
 
   always_comb begin
     for (int to = 0; to < MLSE_STATES; to++) begin
       for (int from = 0; from < MLSE_STATES; from++) begin
-        metric_t square;
-        metric_t half_sum;
-        metric_t carry_row;
-        square    = metric_t'(square_of(in_square, from, to));
-        half_sum  = in_metric[from] ^ source_term[from] ^ square;
-        carry_row = ((in_metric[from] & source_term[from]) | (in_metric[from] & square) |
-                     (source_term[from] & square)) << 1;
-        carry_row[0] = source_negative[from];
-        candidate[to][from] = half_sum + carry_row;
+        candidate[to][from] = in_metric[from] + metric_t'($signed(in_source[from])) +
+            metric_t'(square_of(in_square, from, to));
       end
     end
   end

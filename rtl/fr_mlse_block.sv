@@ -36,15 +36,25 @@ module fr_mlse_block
   // --------------------------------------------------------------------------
   // Source terms, one step ahead
   // --------------------------------------------------------------------------
-  logic signed [MLSE_STEPS-1:0][WEIGHT_W-1:0] weight;
-  logic signed [MLSE_STEPS-1:0][WEIGHT_W+1:0] weight_triple;
+  // -l(x') * weight for the four source states, each in its own register, so
+  // that the candidate adders read them with no inversion and a small load.
+  localparam int SOURCE_W = WEIGHT_W + 2;
+
+  typedef logic signed [SOURCE_W-1:0] source_t;
+
+  source_t [MLSE_STEPS-1:0][MLSE_STATES-1:0] source;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int step = 0; step < MLSE_STEPS; step++) begin
-        weight[step] <= in_weight[step];
-        weight_triple[step] <= (WEIGHT_W + 2)'($signed(in_weight[step])) +
-            ((WEIGHT_W + 2)'($signed(in_weight[step])) <<< 1);
+        source_t single;
+        source_t triple;
+        single = SOURCE_W'($signed(in_weight[step]));
+        triple = single + (single <<< 1);
+        source[step][0] <= triple;
+        source[step][1] <= single;
+        source[step][2] <= -single;
+        source[step][3] <= -triple;
       end
     end
   end
@@ -83,8 +93,7 @@ module fr_mlse_block
         .clk             (clk),
         .in_valid        (in_valid),
         .in_metric       (step_metric[step]),
-        .in_weight       (weight[step]),
-        .in_weight_triple(weight_triple[step]),
+        .in_source       (source[step]),
         .in_square       (in_square[step]),
         .in_previous_nrz (in_previous_nrz[step]),
         .out_metric      (metric[step]),
