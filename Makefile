@@ -117,8 +117,7 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
 
-# MLSE unit testbench at both sizes, with the model's sliding block over DPI.
-# The 128-symbol bench runs shorter segments to hold its run time.
+# MLSE unit testbench at both sizes, with the model's sliding block over DPI
 MLSE_UNIT_LIST := dv/unit/mlse/mlse_unit.f
 MLSE_UNIT_DIR   = $(BUILD)/unit_mlse$(1)
 MLSE_DPI_OBJ   := $(MODEL_DIR)/tb_mlse_dpi.o
@@ -205,10 +204,9 @@ test-unit:
 	  done; \
 	done; \
 	for size in 16 128; do \
-	  segments=; [ $$size = 128 ] && segments=+segment_words=24; \
 	  for seed in 1 2; do \
 	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
-	      +seed=$$seed $$segments +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
 

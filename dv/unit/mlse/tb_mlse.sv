@@ -194,7 +194,7 @@ module tb_mlse;
   function automatic logic bubble_now();
     case (gaps)
       RANDOM_GAPS: return $urandom_range(0, 9) < 3;
-      EVERY_WORD:  return !in_valid;
+      EVERY_WORD:  return in_valid;
       LONG_GAPS:   return $urandom_range(0, 15) == 0 || (!in_valid && $urandom_range(0, 4) != 0);
       default:     return 1'b0;
     endcase
