@@ -47,8 +47,10 @@ whose test belongs to a function that is not in this release.
      - High
      - Every unit with state carried between words advances only on valid
        words
-     - ``tb_bubbles`` and ``tb_random_cdr`` with forward-slip bubbles, bit-exact
-       against the model. The MLSE part is not yet covered
+     - ``tb_bubbles`` and ``tb_random_cdr`` with forward-slip bubbles, and
+       ``tb_mlse_bubbles`` (a slot removed at every position of the word in
+       MLSE mode) and ``tb_mlse_drift`` (-200 ppm closed loop in MLSE mode),
+       bit-exact against the model
    * - 4
      - A new ``a`` or eight FFE tap writes land mid-word and split words
        between two settings
@@ -56,8 +58,9 @@ whose test belongs to a function that is not in this release.
      - Settings move from a shadow with ``CTRL.APPLY`` and travel with each
        word from the ingress on
      - ``tb_apply`` (taps, shift and thresholds under traffic, back-to-back
-       applies), ``tb_random`` and ``tb_random_reset`` at 16 and 128 symbols,
-       bit-exact against the model
+       applies), ``tb_mlse_apply`` (``a``, taps and mode in MLSE mode),
+       ``tb_random`` and ``tb_random_reset`` at 16 and 128 symbols, bit-exact
+       against the model
    * - 5
      - The Mueller-Muller zero on ``y`` fights the DFE post-cursor, so the
        phase walks with adaptation on
@@ -83,13 +86,14 @@ whose test belongs to a function that is not in this release.
      - Two add-compare-select steps do not fit one clock
      - High
      - One step per pipeline stage
-     - Not yet covered (MLSE)
+     - ``make synth`` (section 2 of ``doc/implementation.rst``)
    * - 9
      - Eight MLSE blocks at any size leave the 16-symbol layout close to full
        size
      - High
      - Blocks of 16 symbols, ``MLSE_BLOCKS = SYMBOLS/16``
-     - Not yet covered (MLSE)
+     - Synthesis of the MLSE at 128 and 16 symbols (section 2 of
+       ``doc/implementation.rst``)
    * - 10
      - At +200 ppm the line carries 128.0256 symbols a clock against 128 taken,
        so a symbol is lost every 39 clocks

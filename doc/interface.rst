@@ -1131,8 +1131,8 @@ The latencies below are in rising edges of ``clk``.
 10 Not in this release
 ======================
 
-Sections 6.8 to 6.11 specify functions that are not built yet. Until they
-are, ``MODE.MLSE`` is reserved and reads 0, the output follows the DFE with a
-detector delay of 0 (``rx_data`` at edge ``t+6`` holds aligned word ``j``),
-the adaptation and histogram registers answer ``pslverr`` like unmapped
-addresses, and ``MLSE`` and ``LEVEL`` are not mapped.
+The adaptation of section 6.10 and the eye histogram of section 6.11 are not
+wired into this release. Until they are, their registers (``LEVEL``,
+``ADAPT_CTRL``, ``ADAPT_STEP``, the ``LIVE_`` registers, ``HIST_CTRL``,
+``HIST_STATUS`` and the bins) answer ``pslverr`` like unmapped addresses, and
+the active set changes only by ``APPLY``, which then copies every field.
