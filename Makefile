@@ -117,6 +117,17 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
 
+# Adaptation unit testbench, at the layout and product sizes
+ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
+ADAPT_UNIT_WAIVE := dv/unit/adapt/adapt_lint.vlt
+ADAPT_UNIT_DIR    = $(BUILD)/unit_adapt$(1)
+
+VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                  -Wno-fatal --x-assign unique --x-initial unique \
+                  +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
+                  -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
+                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST)
+
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
 # exits 0 and, unless LINE is empty, a line of its log begins with LINE.
@@ -163,16 +174,19 @@ test-build:
 	@echo "builds"
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
-	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
+	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(call ADAPT_UNIT_DIR,16)/Vtb_adapt \
+	  $(call ADAPT_UNIT_DIR,128)/Vtb_adapt $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
+	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
+	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE and slip stage unit testbenches
+# DFE, slip stage and adaptation unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@$(RECORD); \
@@ -181,6 +195,12 @@ test-unit:
 	for size in 16 4; do \
 	  for seed in 1 2; do \
 	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	done; \
+	for size in 16 128; do \
+	  for seed in 1 2; do \
+	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
