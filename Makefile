@@ -134,6 +134,17 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
                  $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm
 
+# Adaptation unit testbench, at the layout and product sizes
+ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
+ADAPT_UNIT_WAIVE := dv/unit/adapt/adapt_lint.vlt
+ADAPT_UNIT_DIR    = $(BUILD)/unit_adapt$(1)
+
+VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                  -Wno-fatal --x-assign unique --x-initial unique \
+                  +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
+                  -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
+                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST)
+
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
 # exits 0 and, unless LINE is empty, a line of its log begins with LINE.
@@ -181,18 +192,21 @@ test-build:
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
 	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
-	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse; \
+	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
+	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
 	build unit_mlse16 $(call VERILATOR_MLSE,16) & \
 	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
+	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
+	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE, slip stage and MLSE unit testbenches
+# DFE, slip stage, MLSE and adaptation unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@$(RECORD); \
@@ -209,6 +223,10 @@ test-unit:
 	  for seed in 1 2; do \
 	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
 	      +seed=$$seed $$segments +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	  for seed in 1 2; do \
+	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
 
