@@ -117,6 +117,16 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
 
+# Histogram unit testbench, at the layout and product sizes
+HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
+HIST_UNIT_DIR   = $(BUILD)/unit_hist$(1)
+
+VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                 -Wno-fatal --x-assign unique --x-initial unique \
+                 +define+FR_SYMBOLS=$(1) --top-module tb_hist \
+                 -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
+                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST)
+
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
 # exits 0 and, unless LINE is empty, a line of its log begins with LINE.
@@ -163,16 +173,19 @@ test-build:
 	@echo "builds"
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
-	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
+	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(call HIST_UNIT_DIR,16)/Vtb_hist \
+	  $(call HIST_UNIT_DIR,128)/Vtb_hist $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
+	build unit_hist16 $(call VERILATOR_HIST,16) & \
+	build unit_hist128 $(call VERILATOR_HIST,128) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE and slip stage unit testbenches
+# DFE, slip stage and histogram unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@$(RECORD); \
@@ -181,6 +194,12 @@ test-unit:
 	for size in 16 4; do \
 	  for seed in 1 2; do \
 	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	done; \
+	for size in 16 128; do \
+	  for seed in 1 2; do \
+	    record unit/hist$$size:$$seed "PASS tb_hist" $(call HIST_UNIT_DIR,$$size)/Vtb_hist \
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
