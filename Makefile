@@ -145,6 +145,16 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
                   $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST)
 
+# Histogram unit testbench, at the layout and product sizes
+HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
+HIST_UNIT_DIR   = $(BUILD)/unit_hist$(1)
+
+VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                 -Wno-fatal --x-assign unique --x-initial unique \
+                 +define+FR_SYMBOLS=$(1) --top-module tb_hist \
+                 -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
+                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST)
+
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
 # exits 0 and, unless LINE is empty, a line of its log begins with LINE.
@@ -193,7 +203,8 @@ test-build:
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
 	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
 	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
-	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt; \
+	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt \
+	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
@@ -202,11 +213,13 @@ test-build:
 	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
 	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
 	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
+	build unit_hist16 $(call VERILATOR_HIST,16) & \
+	build unit_hist128 $(call VERILATOR_HIST,128) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE, slip stage, MLSE and adaptation unit testbenches
+# DFE, slip stage, MLSE, adaptation and histogram unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@$(RECORD); \
@@ -226,6 +239,10 @@ test-unit:
 	  done; \
 	  for seed in 1 2; do \
 	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	  for seed in 1 2; do \
+	    record unit/hist$$size:$$seed "PASS tb_hist" $(call HIST_UNIT_DIR,$$size)/Vtb_hist \
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
