@@ -489,9 +489,11 @@ least ``DETECT_WORDS`` (52), and ``rx_data`` then holds the decoded symbols of
 aligned word ``j - 52`` (section 6.9). Every other clock has ``rx_valid`` low:
 a clock whose ADC word completes no aligned word (a forward slip with the fill
 at 0), the first 52 aligned words after release, and the datapath reset.
-Every unit that carries state from word to word advances only on valid words,
-so a clock with ``rx_valid`` low is a held clock. ``rx_data`` is not specified
-while ``rx_valid`` is low.
+Every unit that carries state from word to word advances only on aligned
+words, so a clock whose ADC word completes no aligned word is a held clock in
+every unit. The first 52 aligned words after release are not held. They fill
+the detector delay and advance every unit before it, the clock recovery
+included. ``rx_data`` is not specified while ``rx_valid`` is low.
 
 Without forward slips, aligned word ``j`` therefore leaves 58 edges after the
 ADC word that completed it was captured (``RX_LATENCY + DETECT_WORDS``). The
@@ -607,11 +609,13 @@ so their estimates stay where they are.
 Timing. The update from the sample of the ADC word captured at edge ``t``
 lands in the active set at edge ``t+9`` (``ADAPT_LATENCY``), all of its values
 at that one edge, and acts from the ADC word captured at ``t+12`` like an
-APPLY. A value adapts at edge ``E`` when its enable is 1 both before ``E`` and
-after a write that lands at ``E``. A write to ``ADAPT_CTRL`` that lands at
-edge ``E`` and sets an enable loads that value's accumulator at ``E`` with its
-live value and a zero fraction, and a write that clears it freezes the live
-value as it stood before ``E``. A datapath reset drops the updates of the
+APPLY. A value adapts at edge ``E`` when ``ADAPT_CTRL`` as it stood before
+``E`` enables it, and the freeze of tap ``p-1`` follows ``CDR_CTRL.LOOP`` in
+the same way. While a value is disabled its accumulator follows the live
+value with a zero fraction, so a write that sets the enable and lands at edge
+``E`` starts the accumulator from the live value, and the first update can
+land at ``E+1``. A write that clears the enable at ``E`` still takes an update
+landing at ``E``, and the value is frozen after it. A datapath reset drops the updates of the
 words in flight and keeps the accumulators and the active set, so an update
 that would land at or after the edge at which the reset lands is lost whole.
 ``rst_n`` returns every value to its register reset value. The ``LIVE_``
@@ -1056,7 +1060,7 @@ The outcome is fixed wherever two requests meet on one register or resource.
 - An APPLY and an adaptation update that land at one edge never meet on one
   field, because APPLY leaves every enabled field alone (section 6.1).
 - An ``ADAPT_CTRL`` write and an update that land at one edge follow section
-  6.10: an enable set or cleared at that edge takes no update there.
+  6.10: the update obeys the enables as they stood before that edge.
 - A ``HIST_CTRL`` write with ``RUN`` and ``CLEAR`` both 1 starts the clear,
   and sampling resumes when it ends.
 
