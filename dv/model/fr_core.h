@@ -25,6 +25,10 @@
 #define FR_COUNT_LATENCY   4
 #define FR_LOOP_LATENCY    9
 #define FR_SYNC_EDGES      2
+#define FR_ADAPT_LATENCY   9
+#define FR_HIST_ENTRY      6
+#define FR_HIST_COUNT      8
+#define FR_LEVELS          4
 
 /* slip of an ADC word */
 #define FR_SLIP_NONE       0
@@ -134,7 +138,21 @@ typedef struct {
   uint32_t dfe;
   uint32_t thresh;
   uint32_t mlse;
+  uint32_t level;
 } fr_dp_regs;
+
+/* shadow registers written since the last APPLY */
+#define FR_WRITTEN_MODE     (1u << 0)
+#define FR_WRITTEN_ORDER    (1u << 1)
+#define FR_WRITTEN_AGC      (1u << 2)
+#define FR_WRITTEN_TAP_LO   (1u << 3)
+#define FR_WRITTEN_TAP_HI   (1u << 4)
+#define FR_WRITTEN_FFE_CTRL (1u << 5)
+#define FR_WRITTEN_DFE      (1u << 6)
+#define FR_WRITTEN_THRESH   (1u << 7)
+#define FR_WRITTEN_MLSE     (1u << 8)
+#define FR_WRITTEN_LEVEL    (1u << 9)
+#define FR_WRITTEN_TRIM(g)  (1u << (10 + (g)))
 
 typedef struct {
   int nrz;
@@ -168,6 +186,8 @@ typedef struct {
 } fr_dbl_set;
 
 void fr_dp_regs_reset(fr_dp_regs *regs, int groups);
+void fr_dp_regs_apply(fr_dp_regs *active, const fr_dp_regs *shadow, uint32_t written, uint32_t adapt_ctrl,
+                      int groups);
 void fr_fix_set_decode(fr_fix_set *set, const fr_dp_regs *regs, int groups);
 void fr_dbl_set_from_fix(fr_dbl_set *dbl, const fr_fix_set *fix);
 
@@ -182,6 +202,8 @@ typedef struct {
   int     z[FR_MAX_SYMBOLS];
   int     error[FR_MAX_SYMBOLS];
   int64_t symbol[FR_MAX_SYMBOLS];
+  int     input[FR_FFE_HISTORY + FR_MAX_SYMBOLS];
+  int     carried;
   int     saturated;
   int     detector;
   int     open;
@@ -235,6 +257,65 @@ typedef struct {
 void fr_prbs_seed(fr_prbs *prbs);
 void fr_prbs_word(fr_prbs *prbs, const uint32_t *data, int symbols, int nrz, int word_errors,
                   int bad_words, fr_prbs_result *result);
+
+/* ----------------------------------------------------------------------------
+ * Adaptation
+ * ------------------------------------------------------------------------- */
+/* What one sampled slot contributes, fixed by its own word */
+typedef struct {
+  int error_sign;
+  int input_sign[FR_FFE_TAPS];
+  int previous_sign;
+  int mlse_sign;
+  int decision;
+  int z;
+  int cursor;
+  int nrz;
+} fr_adapt_sample;
+
+/* 16-bit accumulators over 8 fraction bits, AGC unsigned */
+typedef struct {
+  int tap[FR_FFE_TAPS];
+  int h1;
+  int a;
+  int level[FR_LEVELS];
+  int agc;
+} fr_adapt_acc;
+
+void fr_adapt_take(fr_adapt_sample *sample, const fr_fix_set *set, const fr_rx_out *out, int slot);
+void fr_adapt_load(fr_adapt_acc *acc, const fr_dp_regs *active);
+void fr_adapt_land(fr_adapt_acc *acc, fr_dp_regs *active, const fr_adapt_sample *sample, uint32_t ctrl,
+                   uint32_t step, int loop);
+void fr_adapt_follow(fr_adapt_acc *acc, const fr_dp_regs *active, uint32_t ctrl);
+
+/* ----------------------------------------------------------------------------
+ * Eye histogram
+ * ------------------------------------------------------------------------- */
+#define FR_HIST_BIN_COUNT 1024
+#define FR_HIST_RAM_WORDS 128
+#define FR_HIST_RING      16
+
+typedef struct {
+  uint32_t bin[FR_HIST_BIN_COUNT];
+
+  /* samples offered for entry and samples in flight, by edge */
+  int64_t offer_edge[FR_HIST_RING];
+  int     offer_bin[FR_HIST_RING];
+  int64_t count_edge[FR_HIST_RING];
+  int     count_bin[FR_HIST_RING];
+
+  /* clear */
+  int     pending;
+  int64_t clear_edge;
+  int     running;
+  int64_t start_edge;
+} fr_hist;
+
+int  fr_hist_bin_of(int decision, int z);
+void fr_hist_reset(fr_hist *hist);
+void fr_hist_offer(fr_hist *hist, int64_t edge, int bin);
+void fr_hist_edge(fr_hist *hist, int64_t edge, int run, int clear, int dp_reset);
+int  fr_hist_busy(const fr_hist *hist);
 
 /* ----------------------------------------------------------------------------
  * Register and latency model
@@ -332,10 +413,18 @@ typedef struct {
   uint32_t    prbs_ctrl;
   fr_cdr_regs cdr;
   fr_cdr_regs cdr_before;
+  uint32_t    written;
+  uint32_t    adapt_ctrl;
+  uint32_t    adapt_step;
+  uint32_t    adapt_ctrl_before;
+  uint32_t    adapt_step_before;
+  uint32_t    hist_run;
+  uint32_t    hist_run_before;
 
   /* commands of the current edge */
   int reseed;
   int clear;
+  int hist_clear;
   int dp_set;
   int dp_clear;
 
@@ -355,6 +444,12 @@ typedef struct {
   int           first_word;
   int64_t       slip_edge[FR_QUEUE];
   int           slip_kind[FR_QUEUE];
+
+  /* adaptation and histogram */
+  fr_adapt_acc    acc;
+  int64_t         adapt_edge[FR_QUEUE];
+  fr_adapt_sample adapt_queue[FR_QUEUE];
+  fr_hist         hist;
 
   /* detector delay, in aligned words since release */
   fr_aligned_word aligned[FR_DETECT_RING];
@@ -391,6 +486,7 @@ int  fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint
                 uint32_t *rdata);
 void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol);
 int  fr_rxm_pready(const fr_rx_model *rxm);
+int  fr_rxm_apb_wait(const fr_rx_model *rxm, int write, uint32_t addr);
 int  fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
                   int close_words);
 void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_entry *word);

@@ -23,6 +23,37 @@ void fr_dp_regs_reset(fr_dp_regs *regs, int groups) {
   regs->dfe = FR_DFE_RESET;
   regs->thresh = FR_THRESH_RESET;
   regs->mlse = FR_MLSE_RESET;
+  regs->level = FR_LEVEL_RESET;
+}
+
+/* Copy the registers written since the last APPLY, except the fields that
+ * the adaptation owns while their enable is set. The thresholds belong to
+ * the level adaptation. */
+static uint32_t keep_enabled(uint32_t active, uint32_t shadow, uint32_t enabled_bytes) {
+  return (active & enabled_bytes) | (shadow & ~enabled_bytes);
+}
+
+void fr_dp_regs_apply(fr_dp_regs *active, const fr_dp_regs *shadow, uint32_t written, uint32_t adapt_ctrl,
+                      int groups) {
+  uint32_t tap_bytes[2] = {0, 0};
+  int level_on = (adapt_ctrl & FR_ADAPT_CTRL_LEVEL_EN) != 0;
+
+  for (int k = 0; k < FR_FFE_TAPS; k++)
+    if (adapt_ctrl & FR_ADAPT_CTRL_TAP_EN(k)) tap_bytes[k / 4] |= 0xFFu << FR_FFE_TAP_SHIFT(k);
+
+  if (written & FR_WRITTEN_MODE) active->mode = shadow->mode;
+  if (written & FR_WRITTEN_ORDER) active->order = shadow->order;
+  for (int g = 0; g < groups; g++)
+    if (written & FR_WRITTEN_TRIM(g)) active->trim[g] = shadow->trim[g];
+  if (written & FR_WRITTEN_FFE_CTRL) active->ffe_ctrl = shadow->ffe_ctrl;
+
+  if (written & FR_WRITTEN_TAP_LO) active->tap_lo = keep_enabled(active->tap_lo, shadow->tap_lo, tap_bytes[0]);
+  if (written & FR_WRITTEN_TAP_HI) active->tap_hi = keep_enabled(active->tap_hi, shadow->tap_hi, tap_bytes[1]);
+  if ((written & FR_WRITTEN_DFE) && !(adapt_ctrl & FR_ADAPT_CTRL_H1_EN)) active->dfe = shadow->dfe;
+  if ((written & FR_WRITTEN_MLSE) && !(adapt_ctrl & FR_ADAPT_CTRL_A_EN)) active->mlse = shadow->mlse;
+  if ((written & FR_WRITTEN_THRESH) && !level_on) active->thresh = shadow->thresh;
+  if ((written & FR_WRITTEN_LEVEL) && !level_on) active->level = shadow->level;
+  if ((written & FR_WRITTEN_AGC) && !(adapt_ctrl & FR_ADAPT_CTRL_AGC_EN)) active->agc = shadow->agc;
 }
 
 void fr_fix_set_decode(fr_fix_set *set, const fr_dp_regs *regs, int groups) {
@@ -126,12 +157,14 @@ static void equalize(fr_fix_rx *rx, const fr_fix_set *set, const int *word, cons
     out->saturated += saturated;
     out->symbol[i] = extended_symbol[7 + i];
   }
+  memcpy(out->input, extended, sizeof(int) * (FR_FFE_HISTORY + symbols));
   memcpy(rx->history, extended + symbols, sizeof rx->history);
   memcpy(rx->history_symbol, extended_symbol + symbols, sizeof rx->history_symbol);
 
   /* DFE */
   for (int s = 0; s < 4; s++) compensation[s] = (int)fr_round((int64_t)set->h1 * fr_level(s), 7);
   previous = rx->last_decision;
+  out->carried = previous;
   for (int i = 0; i < symbols; i++) {
     int c = compensation[previous];
     int d;

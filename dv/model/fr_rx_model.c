@@ -20,6 +20,8 @@
 #define TRIM_BITS       0x0000FFFFu
 #define FFE_CTRL_BITS   0x0000070Fu
 #define THRESH_BITS     0x00FFFFFFu
+#define ADAPT_CTRL_BITS 0x00000FFFu
+#define ADAPT_STEP_BITS 0x000FFFFFu
 #define PRBS_CTRL_BITS  0x00FF01FFu
 #define CDR_CTRL_BITS   (FR_CDR_CTRL_LOOP |                                         \
                          FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KP_SHIFT |            \
@@ -39,6 +41,12 @@
 #define GEAR_MAX     0xFFFF
 #define CODE_SHIFT   FR_CDR_PHASE_FRAC_BITS
 #define FREQ_TO_PHASE 7
+
+/* ----------------------------------------------------------------------------
+ * Histogram window
+ * ------------------------------------------------------------------------- */
+#define HIST_FIRST   FR_HIST(0)
+#define HIST_LAST    FR_HIST(FR_HIST_BINS - 1)
 
 static uint32_t order_bits(int groups) {
   uint32_t bits = 0;
@@ -79,6 +87,16 @@ void fr_rxm_reset(fr_rx_model *rxm) {
   rxm->acq_prior = rxm->cdr.acq;
   for (int i = 0; i < FR_QUEUE; i++) rxm->slip_edge[i] = -1;
 
+  rxm->adapt_ctrl = FR_ADAPT_CTRL_RESET;
+  rxm->adapt_step = FR_ADAPT_STEP_RESET;
+  rxm->adapt_ctrl_before = rxm->adapt_ctrl;
+  rxm->adapt_step_before = rxm->adapt_step;
+  rxm->hist_run = FR_HIST_CTRL_RESET & FR_HIST_CTRL_RUN;
+  rxm->hist_run_before = rxm->hist_run;
+  fr_adapt_load(&rxm->acc, &rxm->active);
+  for (int i = 0; i < FR_QUEUE; i++) rxm->adapt_edge[i] = -1;
+  fr_hist_reset(&rxm->hist);
+
   fr_fix_rx_start(&rxm->rx, symbols, groups, 0);
   fr_prbs_seed(&rxm->prbs);
   for (int i = 0; i < FR_MAX_SYMBOLS; i++) rxm->rx_symbol[i] = -1;
@@ -112,7 +130,25 @@ static uint32_t *shadow_field(fr_rx_model *rxm, uint32_t offset) {
     case FR_DFE:        return &rxm->shadow.dfe;
     case FR_THRESH:     return &rxm->shadow.thresh;
     case FR_MLSE:       return &rxm->shadow.mlse;
+    case FR_LEVEL:      return &rxm->shadow.level;
     default:            return NULL;
+  }
+}
+
+static uint32_t written_flag(const fr_rx_model *rxm, uint32_t offset) {
+  if (offset >= FR_TRIM(0) && offset < FR_TRIM(rxm->groups)) return FR_WRITTEN_TRIM((offset - FR_TRIM(0)) / 4);
+  switch (offset) {
+    case FR_MODE:       return FR_WRITTEN_MODE;
+    case FR_ORDER:      return FR_WRITTEN_ORDER;
+    case FR_AGC:        return FR_WRITTEN_AGC;
+    case FR_FFE_TAP_LO: return FR_WRITTEN_TAP_LO;
+    case FR_FFE_TAP_HI: return FR_WRITTEN_TAP_HI;
+    case FR_FFE_CTRL:   return FR_WRITTEN_FFE_CTRL;
+    case FR_DFE:        return FR_WRITTEN_DFE;
+    case FR_THRESH:     return FR_WRITTEN_THRESH;
+    case FR_MLSE:       return FR_WRITTEN_MLSE;
+    case FR_LEVEL:      return FR_WRITTEN_LEVEL;
+    default:            return 0;
   }
 }
 
@@ -142,6 +178,10 @@ static uint32_t stored_bits(const fr_rx_model *rxm, uint32_t offset) {
     case FR_DFE:         return FR_DFE_H1_MASK;
     case FR_THRESH:      return THRESH_BITS;
     case FR_MLSE:        return FR_MLSE_A_MASK;
+    case FR_LEVEL:       return 0xFFFFFFFFu;
+    case FR_ADAPT_CTRL:  return ADAPT_CTRL_BITS;
+    case FR_ADAPT_STEP:  return ADAPT_STEP_BITS;
+    case FR_HIST_CTRL:   return FR_HIST_CTRL_RUN;
     case FR_CDR_MANUAL:  return FR_CDR_MANUAL_CODE_MASK;
     case FR_CDR_CTRL:    return CDR_CTRL_BITS;
     case FR_CDR_FD:      return CDR_FD_BITS;
@@ -171,6 +211,14 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_CDR_PHASE:
     case FR_CDR_FREQ:
     case FR_DETECT:
+    case FR_LIVE_TAP_LO:
+    case FR_LIVE_TAP_HI:
+    case FR_LIVE_DFE:
+    case FR_LIVE_MLSE:
+    case FR_LIVE_THRESH:
+    case FR_LIVE_LEVEL:
+    case FR_LIVE_AGC:
+    case FR_HIST_STATUS:
       return ACCESS_RO;
     case FR_CTRL:
     case FR_MODE:
@@ -183,6 +231,10 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_DFE:
     case FR_THRESH:
     case FR_MLSE:
+    case FR_LEVEL:
+    case FR_ADAPT_CTRL:
+    case FR_ADAPT_STEP:
+    case FR_HIST_CTRL:
     case FR_CDR_MANUAL:
     case FR_CDR_CTRL:
     case FR_CDR_FD:
@@ -235,6 +287,17 @@ static uint32_t read_register(fr_rx_model *rxm, uint32_t offset) {
     case FR_CNT_SLIP_FWD:     return (uint32_t)rxm->snapshot.slip_forward;
     case FR_CNT_SLIP_BWD:     return (uint32_t)rxm->snapshot.slip_backward;
     case FR_CNT_DROPPED:      return (uint32_t)rxm->snapshot.dropped;
+    case FR_ADAPT_CTRL:       return rxm->adapt_ctrl;
+    case FR_ADAPT_STEP:       return rxm->adapt_step;
+    case FR_LIVE_TAP_LO:      return rxm->active.tap_lo;
+    case FR_LIVE_TAP_HI:      return rxm->active.tap_hi;
+    case FR_LIVE_DFE:         return rxm->active.dfe & FR_DFE_H1_MASK;
+    case FR_LIVE_MLSE:        return rxm->active.mlse & FR_MLSE_A_MASK;
+    case FR_LIVE_THRESH:      return rxm->active.thresh & THRESH_BITS;
+    case FR_LIVE_LEVEL:       return rxm->active.level;
+    case FR_LIVE_AGC:         return rxm->active.agc & FR_AGC_MASK;
+    case FR_HIST_CTRL:        return rxm->hist_run;
+    case FR_HIST_STATUS:      return fr_hist_busy(&rxm->hist) ? FR_HIST_STATUS_BUSY : 0;
     default:                  return 0;
   }
 }
@@ -250,6 +313,24 @@ static int is_permutation(uint32_t value, int groups) {
   return 1;
 }
 
+static int is_hist(uint32_t offset) {
+  return offset >= HIST_FIRST && offset <= HIST_LAST;
+}
+
+static int hist_served(const fr_rx_model *rxm) {
+  return !rxm->hist_run && !fr_hist_busy(&rxm->hist);
+}
+
+/* A histogram read that is served takes one wait state. The decision is
+ * made in the first access clock, on the state before the edge that ends
+ * it, and nothing can change that state before the read lands one edge
+ * later. */
+int fr_rxm_apb_wait(const fr_rx_model *rxm, int write, uint32_t addr) {
+  uint32_t offset = addr & 0x1FFCu;
+
+  return fr_rxm_pready(rxm) && !write && is_hist(offset) && hist_served(rxm);
+}
+
 /* Returns the expected pslverr. A write is placed in the register file at
  * once and its datapath effects follow in fr_rxm_edge. */
 int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint32_t strb,
@@ -263,6 +344,11 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
 
   *rdata = 0;
   if (!fr_rxm_pready(rxm)) return 0;
+  if (is_hist(offset)) {
+    if (write || !hist_served(rxm)) return 1;
+    *rdata = rxm->hist.bin[(offset - HIST_FIRST) / 4];
+    return 0;
+  }
   if (access == ACCESS_NONE) return 1;
 
   if (!write) {
@@ -284,6 +370,7 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
 
   /* shadow and clock recovery */
   field = shadow_field(rxm, offset);
+  if (field && bytes) rxm->written |= written_flag(rxm, offset);
   if (!field) field = cdr_field(rxm, offset);
   if (field) {
     *field = merged;
@@ -292,7 +379,10 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
 
   switch (offset) {
     case FR_CTRL:
-      if (written & FR_CTRL_APPLY) rxm->active = rxm->shadow;
+      if (written & FR_CTRL_APPLY) {
+        fr_dp_regs_apply(&rxm->active, &rxm->shadow, rxm->written, rxm->adapt_ctrl, rxm->groups);
+        rxm->written = 0;
+      }
       if (merged && !rxm->dp_reset) rxm->dp_set = 1;
       if (!merged && rxm->dp_reset) rxm->dp_clear = 1;
       rxm->dp_reset = merged != 0;
@@ -307,6 +397,16 @@ int fr_rxm_apb(fr_rx_model *rxm, int write, uint32_t addr, uint32_t wdata, uint3
     case FR_CNT_CTRL:
       if (written & FR_CNT_CTRL_SNAPSHOT) rxm->snapshot = rxm->live;
       if (written & FR_CNT_CTRL_CLEAR) rxm->clear = 1;
+      break;
+    case FR_ADAPT_CTRL:
+      rxm->adapt_ctrl = merged;
+      break;
+    case FR_ADAPT_STEP:
+      rxm->adapt_step = merged;
+      break;
+    case FR_HIST_CTRL:
+      rxm->hist_run = merged;
+      if (written & FR_HIST_CTRL_CLEAR) rxm->hist_clear = 1;
       break;
     default:
       break;
@@ -465,6 +565,16 @@ static void emit(fr_rx_model *rxm, fr_out_word *word, int64_t index) {
   word->valid = 1;
 }
 
+/* Slot j mod S of aligned word j feeds the adaptation and the histogram */
+static void sample_word(fr_rx_model *rxm, const fr_fix_set *set, const fr_rx_out *out) {
+  int slot = (int)(rxm->aligned_count % rxm->symbols);
+  int64_t landing = rxm->edge + FR_ADAPT_LATENCY;
+
+  fr_adapt_take(&rxm->adapt_queue[landing % FR_QUEUE], set, out, slot);
+  rxm->adapt_edge[landing % FR_QUEUE] = landing;
+  fr_hist_offer(&rxm->hist, rxm->edge + FR_HIST_ENTRY, fr_hist_bin_of(out->decision[slot], out->z[slot]));
+}
+
 static void accept(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   /* edge + 1 and edge - 3 name the same one of the four history slots */
   const fr_dp_regs *regs = &rxm->active_history[(rxm->edge + 1) % (FR_APPLY_LATENCY + 1)];
@@ -494,6 +604,7 @@ static void accept(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) 
   rxm->loop_count++;
   if (!aligned) return;
 
+  sample_word(rxm, &set, &out);
   store_aligned(rxm, &set, &out);
   if (rxm->aligned_count > FR_DETECT_DELAY) emit(rxm, word, rxm->aligned_count - 1 - FR_DETECT_DELAY);
 }
@@ -629,14 +740,37 @@ static void track_slip(fr_rx_model *rxm) {
 }
 
 /* ----------------------------------------------------------------------------
+ * Adaptation
+ * ------------------------------------------------------------------------- */
+/* A datapath reset loses every update that would land at or after its own
+ * edge. Disabled values follow the active set after any APPLY of this edge. */
+static void adapt(fr_rx_model *rxm) {
+  int index = (int)(rxm->edge % FR_QUEUE);
+  int loop = (rxm->cdr_before.ctrl & FR_CDR_CTRL_LOOP) != 0;
+
+  if (rxm->dp_set)
+    for (int i = 0; i < FR_QUEUE; i++) rxm->adapt_edge[i] = -1;
+  if (rxm->adapt_edge[index] == rxm->edge) {
+    fr_adapt_land(&rxm->acc, &rxm->active, &rxm->adapt_queue[index], rxm->adapt_ctrl_before,
+                  rxm->adapt_step_before, loop);
+    rxm->adapt_edge[index] = -1;
+  }
+  fr_adapt_follow(&rxm->acc, &rxm->active, rxm->adapt_ctrl_before);
+}
+
+/* ----------------------------------------------------------------------------
  * Rising edge
  * ------------------------------------------------------------------------- */
 static void end_edge(fr_rx_model *rxm) {
   rxm->acq_prior = rxm->cdr_before.acq;
   rxm->active_history[rxm->edge % (FR_APPLY_LATENCY + 1)] = rxm->active;
   rxm->cdr_before = rxm->cdr;
+  rxm->adapt_ctrl_before = rxm->adapt_ctrl;
+  rxm->adapt_step_before = rxm->adapt_step;
+  rxm->hist_run_before = rxm->hist_run;
   rxm->reseed = 0;
   rxm->clear = 0;
+  rxm->hist_clear = 0;
   rxm->dp_set = 0;
   rxm->dp_clear = 0;
   rxm->edge++;
@@ -653,6 +787,9 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   }
 
   land_counts(rxm);
+  adapt(rxm);
+  fr_hist_edge(&rxm->hist, rxm->edge, (int)(rxm->hist_run_before & FR_HIST_CTRL_RUN), rxm->hist_clear,
+               rxm->dp_set);
 
   /* The loop still updates at the edge where a datapath reset lands, because
    * the reset acts just after that edge. */

@@ -123,12 +123,18 @@ static void test_registers(void) {
       {FR_CDR_CTRL, 0x00010210}, {FR_CDR_FD, 0x0B0C8000},   {FR_CDR_LOCK, 0x100},   {FR_CDR_ACQ, 0x0},
       {FR_AFE_LATENCY, 0x2},     {FR_CDR_PHASE, 0x0},       {FR_CDR_FREQ, 0x0},     {FR_CNT_SLIP_FWD, 0},
       {FR_CNT_SLIP_BWD, 0},      {FR_CNT_DROPPED, 0},       {FR_DETECT, 0x34},
-      {FR_MLSE, 0x0},
+      {FR_MLSE, 0x0},            {FR_LEVEL, 0x4818E8B8},    {FR_ADAPT_CTRL, 0x0},   {FR_ADAPT_STEP, 0x66666},
+      {FR_LIVE_TAP_LO, 0x40},    {FR_LIVE_TAP_HI, 0x0},     {FR_LIVE_DFE, 0x0},     {FR_LIVE_MLSE, 0x0},
+      {FR_LIVE_THRESH, 0x3000D0}, {FR_LIVE_LEVEL, 0x4818E8B8}, {FR_LIVE_AGC, 0x80},  {FR_HIST_CTRL, 0x0},
+      {FR_HIST_STATUS, 0x0},     {FR_HIST(0), 0x0},         {FR_HIST(1023), 0x0},
   };
-  static const int unmapped[] = {0x058, 0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0CC, 0x100, 0x11C, 0x1000, 0x1FFC};
+  static const int unmapped[] = {0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0CC, 0x108,
+                                 0x10C, 0x12C, 0x148, 0x200, 0xFFC};
   static const int read_only[] = {FR_ID,           FR_PARAM,        FR_STATUS,      FR_CNT_WORDS, FR_CNT_PRBS_BITS_HI,
                                   FR_CNT_SLIP_FWD, FR_CNT_SLIP_BWD, FR_CNT_DROPPED, FR_CDR_PHASE, FR_CDR_FREQ,
-                                  FR_DETECT};
+                                  FR_DETECT,       FR_LIVE_TAP_LO,  FR_LIVE_TAP_HI, FR_LIVE_DFE,  FR_LIVE_MLSE,
+                                  FR_LIVE_THRESH,  FR_LIVE_LEVEL,   FR_LIVE_AGC,    FR_HIST_STATUS, FR_HIST(0),
+                                  FR_HIST(1023)};
   static const int latency_refused[] = {0, 9, 15, 0x10};
   bench b;
   int data;
@@ -168,6 +174,12 @@ static void test_registers(void) {
         "FFE_TAP_LO byte 1");
   CHECK(reg_write(&b, FR_MODE, 0xFF) == 0 && reg_read(&b, FR_MODE) == 0xF, "MODE reserved bits");
   CHECK(reg_write(&b, FR_MLSE, -2) == 0 && reg_read(&b, FR_MLSE) == 0xFE, "MLSE reserved bits");
+  CHECK(reg_write(&b, FR_ADAPT_CTRL, -1) == 0 && reg_read(&b, FR_ADAPT_CTRL) == 0xFFF, "ADAPT_CTRL fields");
+  CHECK(reg_write(&b, FR_ADAPT_CTRL, 0) == 0 && reg_write(&b, FR_ADAPT_STEP, -1) == 0 &&
+        reg_read(&b, FR_ADAPT_STEP) == 0xFFFFF, "ADAPT_STEP fields");
+  CHECK(reg_write(&b, FR_HIST_CTRL, -2) == 0 && reg_read(&b, FR_HIST_CTRL) == 0, "HIST_CTRL CLEAR reads 0");
+  CHECK(reg_write(&b, FR_LEVEL, 0x12345678) == 0 && reg_read(&b, FR_LEVEL) == 0x12345678, "LEVEL reads the shadow");
+  CHECK(reg_read(&b, FR_LIVE_LEVEL) == 0x4818E8B8, "LIVE_LEVEL before APPLY");
   CHECK(transfer(&b, 1, FR_MLSE, 0x4D00, 0x2, &data) == 0 && reg_read(&b, FR_MLSE) == 0xFE, "MLSE without its byte");
   CHECK(reg_write(&b, FR_FFE_CTRL, -1) == 0 && reg_read(&b, FR_FFE_CTRL) == 0x70F, "FFE_CTRL reserved bits");
   CHECK(reg_write(&b, FR_PRBS_CTRL, -1) == 0 && reg_read(&b, FR_PRBS_CTRL) == 0xFF01FF, "PRBS_CTRL command reads 0");
