@@ -111,6 +111,16 @@
  * outputs after edge t. rst_n is released through two edges, so pready is
  * low after the first edge with rst_n high and high after the second.
  *
+ * A histogram read (HIST[b]) that is served holds pready low for one clock.
+ * fr_rx_apb_wait, called at the edge that ends the first access clock of a
+ * transfer and before fr_rx_apb or fr_rx_edge of that edge, returns 1 when
+ * the transfer takes that wait state and 0 when it completes at this edge.
+ * It returns 1 only for a read of HIST[b] while pready is high, RUN is 0 and
+ * BUSY is 0. After a 1 the testbench expects pready low, calls fr_rx_edge
+ * alone for this edge, and calls fr_rx_apb for the transfer at the next edge,
+ * where it lands. Every other transfer, a refused histogram read included,
+ * lands in its first access clock as before.
+ *
  * fr_afe_symbol, fr_afe_phase_error and fr_afe_slot_phase_error describe the
  * word built by the last fr_afe_step. fr_rx_symbol(m, i) gives the
  * transmitted symbol carried by slot i of the rx word expected after the last
@@ -145,6 +155,7 @@ int       fr_rx_data(void *m, int chunk);
 long long fr_rx_symbol(void *m, int slot);
 int       fr_rx_code(void *m);
 int       fr_rx_pready(void *m);
+int       fr_rx_apb_wait(void *m, int write, int addr);
 
 #ifdef __cplusplus
 }

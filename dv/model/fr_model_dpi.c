@@ -149,3 +149,7 @@ int fr_rx_code(void *m) {
 int fr_rx_pready(void *m) {
   return fr_rxm_pready(&((fr_model *)m)->rx);
 }
+
+int fr_rx_apb_wait(void *m, int write, int addr) {
+  return fr_rxm_apb_wait(&((fr_model *)m)->rx, write, (uint32_t)addr);
+}

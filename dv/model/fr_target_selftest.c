@@ -1372,6 +1372,478 @@ static void test_mlse_noise(void) {
         errors[1]);
 }
 
+/* ----------------------------------------------------------------------------
+ * Adaptation
+ * ------------------------------------------------------------------------- */
+#define STEPS(tap, h1, a, level, agc) ((tap) | (h1) << 4 | (a) << 8 | (level) << 12 | (agc) << 16)
+
+static int live_byte(bench *b, int addr, int index) {
+  return fr_sign_extend((uint32_t)reg_read(b, addr) >> (8 * index), 8);
+}
+
+static fr_rx_model *receiver(bench *b) {
+  return &((fr_model *)b->m)->rx;
+}
+
+/* Settings written and applied while the datapath is in reset, where no
+ * update lands */
+static void test_adapt_apply(void) {
+  bench b;
+  int data;
+
+  start(&b, 16, 31);
+  reg_write(&b, FR_DFE, 10);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_DFE) == 10, "APPLY of a disabled h1");
+
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_H1_EN);
+  reg_write(&b, FR_DFE, 20);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_DFE) == 10 && reg_read(&b, FR_DFE) == 20, "APPLY leaves an enabled h1");
+  reg_write(&b, FR_ADAPT_CTRL, 0);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_DFE) == 10, "APPLY keeps a frozen h1 whose register was not written");
+  reg_write(&b, FR_DFE, 20);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_DFE) == 20, "a write that changes nothing still marks DFE");
+  reg_write(&b, FR_DFE, 30);
+  transfer(&b, 1, FR_DFE, 40, 0x0, &data);
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_H1_EN);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_ADAPT_CTRL, 0);
+  transfer(&b, 1, FR_DFE, 40, 0x0, &data);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_DFE) == 20, "a write without strobes does not mark DFE");
+
+  /* taps field by field */
+  reg_write(&b, FR_ADAPT_CTRL, (int)FR_ADAPT_CTRL_TAP_EN(1));
+  reg_write(&b, FR_FFE_TAP_LO, 0x04030201);
+  reg_write(&b, FR_FFE_TAP_HI, 0x08070605);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_TAP_LO) == 0x04030001 && reg_read(&b, FR_LIVE_TAP_HI) == 0x08070605,
+        "APPLY skips the enabled tap only: 0x%08x", reg_read(&b, FR_LIVE_TAP_LO));
+
+  /* thresholds belong to the level adaptation */
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_LEVEL_EN | FR_ADAPT_CTRL_AGC_EN | FR_ADAPT_CTRL_A_EN);
+  reg_write(&b, FR_THRESH, 0x00201000);
+  reg_write(&b, FR_LEVEL, 0x40102030);
+  reg_write(&b, FR_AGC, 100);
+  reg_write(&b, FR_MLSE, 50);
+  reg_write(&b, FR_MODE, FR_MODE_NRZ);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_THRESH) == 0x3000D0 && reg_read(&b, FR_LIVE_LEVEL) == 0x4818E8B8,
+        "APPLY leaves thresholds and levels while LEVEL_EN is 1");
+  CHECK(reg_read(&b, FR_LIVE_AGC) == 0x80 && reg_read(&b, FR_LIVE_MLSE) == 0, "APPLY leaves an enabled AGC and a");
+  CHECK(receiver(&b)->active.mode == FR_MODE_NRZ, "APPLY still moves MODE");
+  reg_write(&b, FR_ADAPT_CTRL, 0);
+  reg_write(&b, FR_THRESH, 0x00201000);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  CHECK(reg_read(&b, FR_LIVE_THRESH) == 0x201000 && reg_read(&b, FR_LIVE_LEVEL) == 0x4818E8B8,
+        "APPLY moves only the thresholds written since the last APPLY");
+
+  /* rst_n returns the reset values */
+  for (int i = 0; i < 3; i++) {
+    fr_afe_step(b.m, 0);
+    fr_rx_reset(b.m);
+    finish_edge(&b);
+  }
+  tick(&b);
+  tick(&b);
+  CHECK(reg_read(&b, FR_LIVE_TAP_LO) == 0x40 && reg_read(&b, FR_LIVE_THRESH) == 0x3000D0 &&
+        reg_read(&b, FR_LIVE_DFE) == 0 && reg_read(&b, FR_ADAPT_STEP) == 0x66666,
+        "rst_n restores the live values");
+  free(b.m);
+}
+
+/* With h1 at 0 on a 1/6 post-cursor, every sample moves h1 up while it is
+ * below 19 */
+static void test_adapt_timing(void) {
+  bench b;
+  long enable_edge;
+  long reset_edge;
+  long release_edge;
+  int steady = 1;
+  int value;
+
+  start(&b, 16, 32);
+  fr_model_set(b.m, "pulse[1]", 1.0);
+  reg_write(&b, FR_ADAPT_STEP, STEPS(6, 0, 6, 6, 6));
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 30; i++) tick(&b);
+
+  /* first update lands one edge after the enable */
+  enable_edge = b.edge;
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_H1_EN);
+  for (long edge = enable_edge + 1; edge < enable_edge + 16; edge++) {
+    value = reg_read(&b, FR_LIVE_DFE);
+    steady &= value == (int)(edge - 1 - enable_edge);
+  }
+  CHECK(steady, "h1 moves once an edge from E+1 after the enable");
+  reg_write(&b, FR_ADAPT_CTRL, 0);
+  value = reg_read(&b, FR_LIVE_DFE);
+  for (int i = 0; i < 5; i++) tick(&b);
+  CHECK(value == 16 && reg_read(&b, FR_LIVE_DFE) == 16, "the disable edge takes its update, then h1 freezes at %d",
+        value);
+
+  /* a fraction left by a small step is dropped while disabled */
+  reg_write(&b, FR_ADAPT_STEP, STEPS(6, 4, 6, 6, 6));
+  enable_edge = b.edge;
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_H1_EN);
+  while (b.edge < enable_edge + 8) tick(&b);
+  reg_write(&b, FR_ADAPT_CTRL, 0);
+  CHECK(receiver(&b)->acc.h1 == 16 * 256 + 8 * 16, "8 steps of 1/16: accumulator %d", receiver(&b)->acc.h1);
+  tick(&b);
+  CHECK(receiver(&b)->acc.h1 == 16 * 256, "accumulator follows the live value while disabled");
+  enable_edge = b.edge;
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_H1_EN);
+  while (b.edge < enable_edge + 16) tick(&b);
+  value = reg_read(&b, FR_LIVE_DFE);
+  CHECK(value == 16 && reg_read(&b, FR_LIVE_DFE) == 17, "16 steps of 1/16 from a zero fraction: %d", value);
+
+  /* a datapath reset loses the update of its own edge */
+  reg_write(&b, FR_ADAPT_CTRL, 0);
+  reg_write(&b, FR_DFE, 0);
+  reg_write(&b, FR_CTRL, FR_CTRL_APPLY);
+  reg_write(&b, FR_ADAPT_STEP, STEPS(6, 0, 6, 6, 6));
+  enable_edge = b.edge;
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_H1_EN);
+  while (b.edge < enable_edge + 5) tick(&b);
+  reset_edge = b.edge;
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET);
+  for (int i = 0; i < 5; i++) tick(&b);
+  CHECK(reg_read(&b, FR_LIVE_DFE) == (int)(reset_edge - enable_edge - 1), "updates up to E-1 kept through the reset");
+
+  /* ADAPT_LATENCY: the first word after release is captured at R+3 */
+  release_edge = b.edge;
+  reg_write(&b, FR_CTRL, 0);
+  while (b.edge < release_edge + FR_RELEASE_LATENCY + FR_ADAPT_LATENCY) tick(&b);
+  value = reg_read(&b, FR_LIVE_DFE);
+  CHECK(value == 4 && reg_read(&b, FR_LIVE_DFE) != 4, "first update after release lands at R+12 (h1 %d)", value);
+  free(b.m);
+}
+
+/* A 1/6 pre-cursor with the cursor at 1 */
+static void test_adapt_cursor(void) {
+  bench b;
+  long loop_edge;
+  int frozen;
+
+  start(&b, 16, 33);
+  fr_model_set(b.m, "pulse[0]", 1.0);
+  fr_model_set(b.m, "pulse[1]", 6.0);
+  fr_model_set(b.m, "pulse_main", 1);
+  reg_write(&b, FR_FFE_TAP_LO, 0x4000);
+  reg_write(&b, FR_FFE_CTRL, 0x106);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_CDR_FD, 0);
+  reg_write(&b, FR_CDR_CTRL, 0xFFFF0 | FR_CDR_CTRL_LOOP);
+  reg_write(&b, FR_ADAPT_STEP, STEPS(0, 6, 6, 6, 6));
+  reg_write(&b, FR_ADAPT_CTRL, 0x3);
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 40; i++) tick(&b);
+  frozen = reg_read(&b, FR_LIVE_TAP_LO);
+  CHECK(frozen == 0x4000, "cursor tap fixed, tap p-1 frozen while LOOP is 1: 0x%08x", frozen);
+
+  loop_edge = b.edge;
+  reg_write(&b, FR_CDR_CTRL, 0xFFFF0);
+  CHECK(live_byte(&b, FR_LIVE_TAP_LO, 0) == 0, "tap p-1 still frozen by LOOP before E");
+  while (b.edge < loop_edge + 6) tick(&b);
+  CHECK(live_byte(&b, FR_LIVE_TAP_LO, 0) == -5 && live_byte(&b, FR_LIVE_TAP_LO, 1) == 64,
+        "tap p-1 adapts from E+1 after LOOP clears: %d", live_byte(&b, FR_LIVE_TAP_LO, 0));
+  free(b.m);
+}
+
+static int midpoints_hold(const fr_dp_regs *active, int nrz) {
+  int level[4];
+  int t[3];
+
+  for (int j = 0; j < 4; j++) level[j] = fr_sign_extend(active->level >> (8 * j), 8);
+  for (int j = 0; j < 3; j++) t[j] = fr_sign_extend(active->thresh >> (8 * j), 8);
+  return t[0] == (level[0] + level[1]) >> 1 && t[2] == (level[2] + level[3]) >> 1 &&
+         t[1] == (nrz ? (level[0] + level[3]) >> 1 : (level[1] + level[2]) >> 1);
+}
+
+static void run_levels(int nrz) {
+  bench b;
+  int midpoints = 1;
+  int level;
+  const char *name = nrz ? "NRZ" : "PAM4";
+
+  start(&b, 16, 34);
+  if (nrz) fr_model_set(b.m, "tx_nrz", 1);
+  reg_write(&b, FR_MODE, nrz ? FR_MODE_NRZ : 0);
+  reg_write(&b, FR_LEVEL, 0x5010E2C4);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_ADAPT_STEP, STEPS(6, 6, 6, 0, 6));
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_LEVEL_EN);
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 15; i++) tick(&b);
+  for (int i = 0; i < 400; i++) {
+    tick(&b);
+    midpoints &= midpoints_hold(&receiver(&b)->active, nrz);
+  }
+  level = reg_read(&b, FR_LIVE_LEVEL);
+  CHECK(midpoints, "%s thresholds sit at the level midpoints after every update", name);
+  CHECK(level == (nrz ? 0x4810E2B8 : 0x4818E8B8), "%s levels reach the signal: 0x%08x", name, level);
+  CHECK(reg_read(&b, FR_LIVE_THRESH) == (nrz ? 0x2C00CD : 0x3000D0), "%s thresholds 0x%06x", name,
+        reg_read(&b, FR_LIVE_THRESH));
+  free(b.m);
+}
+
+static void test_adapt_levels(void) {
+  run_levels(0);
+  run_levels(1);
+}
+
+static void test_adapt_saturation(void) {
+  fr_dp_regs active;
+  fr_adapt_acc acc;
+  fr_adapt_sample sample;
+  bench b;
+
+  /* AGC climbs to 255 on a small NRZ signal */
+  start(&b, 16, 35);
+  fr_model_set(b.m, "tx_nrz", 1);
+  fr_model_set(b.m, "pulse[0]", 2.0);
+  reg_write(&b, FR_MODE, FR_MODE_NRZ);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_ADAPT_STEP, STEPS(6, 6, 6, 6, 0));
+  reg_write(&b, FR_ADAPT_CTRL, FR_ADAPT_CTRL_AGC_EN);
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 300; i++) tick(&b);
+  CHECK(reg_read(&b, FR_LIVE_AGC) == 255 && receiver(&b)->acc.agc == 65535, "AGC saturates at 255, accumulator %d",
+        receiver(&b)->acc.agc);
+  free(b.m);
+
+  /* signed accumulators at both ends */
+  fr_dp_regs_reset(&active, 8);
+  fr_adapt_load(&acc, &active);
+  memset(&sample, 0, sizeof sample);
+  acc.tap[3] = 32767 - 100;
+  acc.h1 = -32768 + 100;
+  sample.error_sign = 1;
+  sample.input_sign[3] = -1;
+  sample.previous_sign = -1;
+  sample.decision = 1;
+  fr_adapt_land(&acc, &active, &sample, FR_ADAPT_CTRL_TAP_EN(3) | FR_ADAPT_CTRL_H1_EN, 0, 0);
+  CHECK(acc.tap[3] == 32767 && acc.h1 == -32768, "signed accumulators saturate: %d %d", acc.tap[3], acc.h1);
+  CHECK(active.tap_lo == 0x7F000040 && active.dfe == 0x80, "saturated live values 0x%08x 0x%02x", active.tap_lo,
+        active.dfe);
+}
+
+/* The model's adaptation is run again here on a second receiver fed the same
+ * ADC words. Word n is captured at offset 3 + n and takes the set active
+ * after offset n, so the update from word n acts first on word n + 12. */
+static int sign_of(int value) {
+  return (value > 0) - (value < 0);
+}
+
+static int clamp(int value, int low, int high) {
+  return value < low ? low : value > high ? high : value;
+}
+
+static void reference_update(int *acc, fr_fix_set *set, const fr_rx_out *out, int slot, int loop) {
+  int d = out->decision[slot];
+  int previous = slot ? out->decision[slot - 1] : out->carried;
+  int e = sign_of(out->error[slot]);
+  int ea = sign_of(out->y[slot] - (int)fr_round((int64_t)set->a * fr_level(previous), 7) - fr_level(d));
+  int up = previous >= 2 ? 1 : -1;
+
+  /* accumulators: taps 0..7, h1, a, levels 10..13, AGC; steps 1/4, 1, 1/2, 1, 1/8 */
+  for (int k = 0; k < 8; k++) {
+    int x = out->input[7 + slot + set->cursor - k];
+    if (k == set->cursor || (loop && k == set->cursor - 1)) continue;
+    acc[k] = clamp(acc[k] - 64 * e * sign_of(x), -32768, 32767);
+  }
+  acc[8] = clamp(acc[8] + 256 * e * up, -32768, 32767);
+  acc[9] = clamp(acc[9] + 128 * ea * up, -32768, 32767);
+  acc[10 + d] = clamp(acc[10 + d] + 256 * sign_of(out->z[slot] - (acc[10 + d] >> 8)), -32768, 32767);
+  if (d == 0 || d == 3) acc[14] = clamp(acc[14] - 32 * e * (d == 3 ? 1 : -1), 0, 65535);
+}
+
+static void reference_set(fr_fix_set *set, const int *acc, int nrz) {
+  for (int k = 0; k < 8; k++) set->tap[k] = acc[k] >> 8;
+  set->h1 = acc[8] >> 8;
+  set->a = acc[9] >> 8;
+  set->thresh[0] = ((acc[10] >> 8) + (acc[11] >> 8)) >> 1;
+  set->thresh[1] = nrz ? ((acc[10] >> 8) + (acc[13] >> 8)) >> 1 : ((acc[11] >> 8) + (acc[12] >> 8)) >> 1;
+  set->thresh[2] = ((acc[12] >> 8) + (acc[13] >> 8)) >> 1;
+  set->agc = acc[14] >> 8;
+}
+
+static void test_adapt_stream(void) {
+  enum { SYMBOLS = 16, WORDS = 3000, EDGES = WORDS + 3 };
+  static int adc[WORDS][SYMBOLS];
+  static fr_dp_regs active[EDGES];
+  int acc[15];
+  int pending[WORDS][15];
+  fr_fix_set set;
+  fr_fix_rx rx;
+  fr_rx_out out;
+  int mismatches = 0;
+  int moved = 0;
+  bench b;
+
+  start(&b, SYMBOLS, 36);
+  fr_model_set(b.m, "pulse[0]", 0.8);
+  fr_model_set(b.m, "pulse[1]", 5.0);
+  fr_model_set(b.m, "pulse[2]", 2.0);
+  fr_model_set(b.m, "pulse_main", 1);
+  fr_model_set(b.m, "noise_rms", 1.0);
+  fr_model_set(b.m, "tx_random", 1);
+  reg_write(&b, FR_FFE_CTRL, 0x206);
+  reg_write(&b, FR_FFE_TAP_LO, 0x00400000);
+  reg_write(&b, FR_AGC, 120);
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET | FR_CTRL_APPLY);
+  reg_write(&b, FR_ADAPT_STEP, STEPS(2, 0, 1, 0, 3));
+  reg_write(&b, FR_ADAPT_CTRL, 0xFFF);
+  reg_write(&b, FR_CTRL, 0);
+  for (int offset = 1; offset < EDGES; offset++) {
+    tick(&b);
+    active[offset] = receiver(&b)->active;
+    if (offset >= 3) memcpy(adc[offset - 3], ((fr_model *)b.m)->channel.sample, sizeof adc[0]);
+  }
+  free(b.m);
+
+  fr_dp_regs_reset(&active[0], 8);
+  active[0].ffe_ctrl = 0x206;
+  active[0].tap_lo = 0x00400000;
+  active[0].agc = 120;
+  fr_fix_set_decode(&set, &active[0], 8);
+  for (int k = 0; k < 8; k++) acc[k] = set.tap[k] * 256;
+  acc[8] = 0;
+  acc[9] = 0;
+  for (int j = 0; j < 4; j++) acc[10 + j] = fr_level(j) * 256;
+  acc[14] = 120 * 256;
+
+  fr_fix_rx_start(&rx, SYMBOLS, 8, 0);
+  for (int n = 0; n < WORDS; n++) {
+    fr_fix_set expected;
+    if (n >= 12) reference_set(&set, pending[n - 12], 0);
+    fr_fix_set_decode(&expected, &active[n], 8);
+    mismatches += memcmp(&expected, &set, sizeof set) != 0;
+    fr_fix_rx_word(&rx, &set, adc[n], &out);
+    reference_update(acc, &set, &out, n % SYMBOLS, 0);
+    memcpy(pending[n], acc, sizeof acc);
+  }
+  for (int k = 0; k < 8; k++) moved += set.tap[k] != (k == 2 ? 64 : 0);
+  CHECK(mismatches == 0 && moved >= 4 && set.h1 != 0 && set.a != 0 && set.agc != 120,
+        "adaptation of every value over %d words matches a second implementation: %d sets differ", WORDS,
+        mismatches);
+}
+
+/* ----------------------------------------------------------------------------
+ * Eye histogram
+ * ------------------------------------------------------------------------- */
+/* A served bin read takes one wait state, which the bench spends as a plain
+ * edge before the transfer lands */
+static int hist_read(bench *b, int bin, int *data) {
+  if (fr_rx_apb_wait(b->m, 0, FR_HIST(bin))) tick(b);
+  return transfer(b, 0, FR_HIST(bin), 0, 0, data);
+}
+
+static long hist_sum(bench *b, int *errors, int *outside) {
+  static const int nominal[4] = {56, 360, 664, 968};
+  long sum = 0;
+  int data;
+
+  *errors = 0;
+  *outside = 0;
+  for (int bin = 0; bin < 1024; bin++) {
+    *errors += hist_read(b, bin, &data);
+    sum += (uint32_t)data;
+    if (data && bin != nominal[bin / 256]) (*outside)++;
+  }
+  return sum;
+}
+
+static void test_hist(void) {
+  bench b;
+  long run_edge;
+  long stop_edge;
+  long clear_edge;
+  long reset_edge;
+  long sum;
+  int errors;
+  int outside;
+  int data;
+  int busy_ok = 1;
+
+  start(&b, 16, 41);
+  reg_write(&b, FR_CTRL, 0);
+  for (int i = 0; i < 20; i++) tick(&b);
+
+  /* samples enter at edges with RUN 1 before them */
+  run_edge = b.edge;
+  reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_RUN);
+  for (int i = 0; i < 300; i++) tick(&b);
+  CHECK(transfer(&b, 0, FR_HIST(3), 0, 0, &data) == 1 && !fr_rx_apb_wait(b.m, 0, FR_HIST(3)),
+        "bin read refused while RUN is 1");
+  stop_edge = b.edge;
+  reg_write(&b, FR_HIST_CTRL, 0);
+  CHECK(reg_read(&b, FR_HIST_STATUS) == 1 && reg_read(&b, FR_HIST_STATUS) == 1 && reg_read(&b, FR_HIST_STATUS) == 0,
+        "BUSY until the last sample is counted at E+2");
+  CHECK(fr_rx_apb_wait(b.m, 0, FR_HIST(56)) && !fr_rx_apb_wait(b.m, 1, FR_HIST(56)) &&
+        !fr_rx_apb_wait(b.m, 0, FR_LIVE_AGC), "wait state only for a served bin read");
+  CHECK(transfer(&b, 1, FR_HIST(56), 0, 0xF, &data) == 1, "bin write refused");
+  sum = hist_sum(&b, &errors, &outside);
+  CHECK(errors == 0 && outside == 0 && sum == stop_edge - run_edge,
+        "noise-free counts at the nominal bins: %ld of %ld, %d refused, %d outside", sum, stop_edge - run_edge, errors,
+        outside);
+
+  /* clear with RUN: starts at E+2, sampling again from C+128 */
+  reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_RUN);
+  for (int i = 0; i < 50; i++) tick(&b);
+  clear_edge = b.edge;
+  reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_RUN | FR_HIST_CTRL_CLEAR);
+  for (long edge = clear_edge + 1; edge <= clear_edge + 132; edge++) {
+    int expected = edge <= clear_edge + 2 + 127 || edge >= clear_edge + 2 + 129;
+    busy_ok &= reg_read(&b, FR_HIST_STATUS) == expected;
+  }
+  CHECK(busy_ok, "BUSY through the clear and again from the first new sample");
+  stop_edge = b.edge;
+  reg_write(&b, FR_HIST_CTRL, 0);
+  for (int i = 0; i < 3; i++) tick(&b);
+  sum = hist_sum(&b, &errors, &outside);
+  CHECK(errors == 0 && sum == stop_edge - (clear_edge + 2 + 128) + 1, "counts after the clear: %ld, expected %ld", sum,
+        stop_edge - (clear_edge + 2 + 128) + 1);
+
+  /* a datapath reset keeps the count landing at its edge */
+  reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_CLEAR);
+  for (int i = 0; i < 135; i++) tick(&b);
+  run_edge = b.edge;
+  reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_RUN);
+  for (int i = 0; i < 40; i++) tick(&b);
+  reset_edge = b.edge;
+  reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET);
+  CHECK(reg_read(&b, FR_HIST_STATUS) == 0, "no sample in flight after a datapath reset");
+  reg_write(&b, FR_HIST_CTRL, 0);
+  sum = hist_sum(&b, &errors, &outside);
+  CHECK(errors == 0 && sum == reset_edge - run_edge - 2, "counts through a datapath reset: %ld, expected %ld", sum,
+        reset_edge - run_edge - 2);
+
+  /* saturation */
+  receiver(&b)->hist.bin[664] = 0xFFFFFFFEu;
+  reg_write(&b, FR_CTRL, 0);
+  reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_RUN);
+  for (int i = 0; i < 60; i++) tick(&b);
+  reg_write(&b, FR_HIST_CTRL, 0);
+  for (int i = 0; i < 3; i++) tick(&b);
+  hist_read(&b, 664, &data);
+  CHECK((uint32_t)data == 0xFFFFFFFFu, "bin saturates at 2^32 - 1: 0x%08x", data);
+
+  /* rst_n */
+  for (int i = 0; i < 3; i++) {
+    fr_afe_step(b.m, 0);
+    fr_rx_reset(b.m);
+    finish_edge(&b);
+  }
+  tick(&b);
+  tick(&b);
+  CHECK(hist_read(&b, 664, &data) == 0 && data == 0, "rst_n clears the bins");
+  free(b.m);
+}
+
 int main(void) {
   test_numeric();
   test_mlse_branch();
@@ -1396,6 +1868,13 @@ int main(void) {
   test_ramps();
   test_loop_latency();
   test_cdr_reset();
+  test_adapt_apply();
+  test_adapt_timing();
+  test_adapt_cursor();
+  test_adapt_levels();
+  test_adapt_saturation();
+  test_adapt_stream();
+  test_hist();
   printf("%s\n", failed ? "FAIL" : "PASS");
   printf("fr_target_selftest: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
