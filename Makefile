@@ -73,7 +73,8 @@ TB_LIST    := dv/tb/tb.f
 MODEL_C    := $(filter-out dv/model/fr_target_%.c,$(wildcard dv/model/*.c))
 MODEL_H    := $(wildcard dv/model/*.h include/*.h)
 C_INCLUDES := include dv/model
-TARGETS    := fr_target_selftest fr_target_loss fr_target_ser fr_target_lock fr_target_mlse
+TARGETS    := fr_target_selftest fr_target_loss fr_target_ser fr_target_lock fr_target_mlse \
+              fr_target_adapt
 
 # The model is C, and Verilator would compile it as C++, so it is built here
 # with gcc and linked into the testbench as a library.
