@@ -15,12 +15,16 @@ int fr_hist_bin_of(int decision, int z) {
   return LEVEL_BINS * decision + fr_sat8(z, NULL) + LEVEL_BINS / 2;
 }
 
+/* The RAM holds no reset value, so a reset leaves a clear pending that starts
+ * at the first edge after the reset synchronizer. */
 void fr_hist_reset(fr_hist *hist) {
   memset(hist, 0, sizeof *hist);
   for (int i = 0; i < FR_HIST_RING; i++) {
     hist->offer_edge[i] = NO_EDGE;
     hist->count_edge[i] = NO_EDGE;
   }
+  hist->pending = 1;
+  hist->clear_edge = INT64_MIN / 2;
 }
 
 /* The sample of a word, to enter at the edge given if sampling is open then */
@@ -75,15 +79,6 @@ void fr_hist_edge(fr_hist *hist, int64_t edge, int run, int clear, int dp_reset)
     if (word == FR_HIST_RAM_WORDS - 1) hist->running = 0;
   }
 
-  /* A datapath reset keeps the counts landing at its own edge and drops
-   * every later one, like the counters. */
-  if (dp_reset) {
-    for (int i = 0; i < FR_HIST_RING; i++) {
-      hist->offer_edge[i] = NO_EDGE;
-      if (hist->count_edge[i] > edge) hist->count_edge[i] = NO_EDGE;
-    }
-  }
-
   /* entry */
   if (hist->offer_edge[slot] == edge) {
     if (run && !closed && !clear) {
@@ -93,6 +88,11 @@ void fr_hist_edge(fr_hist *hist, int64_t edge, int run, int clear, int dp_reset)
     }
     hist->offer_edge[slot] = NO_EDGE;
   }
+
+  /* A datapath reset drops the words still in the datapath, and the samples
+   * that have entered are counted. */
+  if (dp_reset)
+    for (int i = 0; i < FR_HIST_RING; i++) hist->offer_edge[i] = NO_EDGE;
 
   /* A CLEAR during a clear starts it again from word 0 */
   if (clear) {

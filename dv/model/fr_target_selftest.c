@@ -126,7 +126,7 @@ static void test_registers(void) {
       {FR_MLSE, 0x0},            {FR_LEVEL, 0x4818E8B8},    {FR_ADAPT_CTRL, 0x0},   {FR_ADAPT_STEP, 0x66666},
       {FR_LIVE_TAP_LO, 0x40},    {FR_LIVE_TAP_HI, 0x0},     {FR_LIVE_DFE, 0x0},     {FR_LIVE_MLSE, 0x0},
       {FR_LIVE_THRESH, 0x3000D0}, {FR_LIVE_LEVEL, 0x4818E8B8}, {FR_LIVE_AGC, 0x80},  {FR_HIST_CTRL, 0x0},
-      {FR_HIST_STATUS, 0x0},     {FR_HIST(0), 0x0},         {FR_HIST(1023), 0x0},
+      {FR_HIST_STATUS, 0x1},     {FR_HIST(0), 0x0},         {FR_HIST(1023), 0x0},
   };
   static const int unmapped[] = {0x05C, 0x074, 0x0A8, 0x0AC, 0x0B8, 0x0BC, 0x0CC, 0x108,
                                  0x10C, 0x12C, 0x148, 0x200, 0xFFC};
@@ -1769,9 +1769,12 @@ static void test_hist(void) {
   int data;
   int busy_ok = 1;
 
+  /* the clear after reset */
   start(&b, 16, 41);
+  CHECK(reg_read(&b, FR_HIST_STATUS) == 1, "BUSY during the clear after reset");
   reg_write(&b, FR_CTRL, 0);
-  for (int i = 0; i < 20; i++) tick(&b);
+  for (int i = 0; i < 130; i++) tick(&b);
+  CHECK(reg_read(&b, FR_HIST_STATUS) == 0, "clear after reset ends");
 
   /* samples enter at edges with RUN 1 before them */
   run_edge = b.edge;
@@ -1808,7 +1811,7 @@ static void test_hist(void) {
   CHECK(errors == 0 && sum == stop_edge - (clear_edge + 2 + 128) + 1, "counts after the clear: %ld, expected %ld", sum,
         stop_edge - (clear_edge + 2 + 128) + 1);
 
-  /* a datapath reset keeps the count landing at its edge */
+  /* a datapath reset keeps the samples that have entered */
   reg_write(&b, FR_HIST_CTRL, FR_HIST_CTRL_CLEAR);
   for (int i = 0; i < 135; i++) tick(&b);
   run_edge = b.edge;
@@ -1816,11 +1819,12 @@ static void test_hist(void) {
   for (int i = 0; i < 40; i++) tick(&b);
   reset_edge = b.edge;
   reg_write(&b, FR_CTRL, FR_CTRL_DP_RESET);
-  CHECK(reg_read(&b, FR_HIST_STATUS) == 0, "no sample in flight after a datapath reset");
   reg_write(&b, FR_HIST_CTRL, 0);
+  for (int i = 0; i < 3; i++) tick(&b);
+  CHECK(reg_read(&b, FR_HIST_STATUS) == 0, "no sample in flight after a datapath reset");
   sum = hist_sum(&b, &errors, &outside);
-  CHECK(errors == 0 && sum == reset_edge - run_edge - 2, "counts through a datapath reset: %ld, expected %ld", sum,
-        reset_edge - run_edge - 2);
+  CHECK(errors == 0 && sum == reset_edge - run_edge, "counts through a datapath reset: %ld, expected %ld", sum,
+        reset_edge - run_edge);
 
   /* saturation */
   receiver(&b)->hist.bin[664] = 0xFFFFFFFEu;
@@ -1838,8 +1842,7 @@ static void test_hist(void) {
     fr_rx_reset(b.m);
     finish_edge(&b);
   }
-  tick(&b);
-  tick(&b);
+  for (int i = 0; i < 130; i++) tick(&b);
   CHECK(hist_read(&b, 664, &data) == 0 && data == 0, "rst_n clears the bins");
   free(b.m);
 }
