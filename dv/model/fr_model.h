@@ -36,7 +36,7 @@
  *   afe_order[g]    slot                g          Interleave permutation pi of the AFE
  *   adc_gain[g]     ratio               1          Gain of sub-ADC g
  *   adc_offset[g]   LSB                 0          Offset of sub-ADC g
- *   afe_latency     clocks              2          pi_code to the first word sampled with it, 2..16
+ *   afe_latency     clocks              2          pi_code to the first word sampled with it, 1..16
  *   quantize        0/1                 1          0 gives the double receiver unquantized samples
  *
  * The default of seed is the seed given to fr_model_new. The transmitted
@@ -101,8 +101,8 @@
  * that edge t captures. Its code argument is the value pi_code had at edge
  * t-1, that is the value the block drove after edge t-2. With afe_latency L
  * the word of edge t is sampled with the code the block drove after edge t-L,
- * so the argument is used at once for L = 2. An AFE latency of 1 cannot be
- * modelled through this argument.
+ * so the argument is used at once for L = 2. For L = 1 the caller passes
+ * instead the value pi_code took after edge t-1, which the model uses at once.
  *
  * At edge t the testbench calls fr_rx_reset when rst_n was sampled low, and
  * otherwise fr_rx_apb (only when a transfer lands) followed by fr_rx_edge.
