@@ -489,9 +489,11 @@ least ``DETECT_WORDS`` (52), and ``rx_data`` then holds the decoded symbols of
 aligned word ``j - 52`` (section 6.9). Every other clock has ``rx_valid`` low:
 a clock whose ADC word completes no aligned word (a forward slip with the fill
 at 0), the first 52 aligned words after release, and the datapath reset.
-Every unit that carries state from word to word advances only on valid words,
-so a clock with ``rx_valid`` low is a held clock. ``rx_data`` is not specified
-while ``rx_valid`` is low.
+Every unit that carries state from word to word advances only on aligned
+words, so a clock whose ADC word completes no aligned word is a held clock in
+every unit. The first 52 aligned words after release are not held. They fill
+the detector delay and advance every unit before it, the clock recovery
+included. ``rx_data`` is not specified while ``rx_valid`` is low.
 
 Without forward slips, aligned word ``j`` therefore leaves 58 edges after the
 ADC word that completed it was captured (``RX_LATENCY + DETECT_WORDS``). The
@@ -639,7 +641,11 @@ A ``HIST_CTRL.CLEAR`` that lands at edge ``E`` stops new samples from edge
 in flight, writes zero to RAM word ``w`` of every RAM at edge ``C + w`` for
 ``w = 0 .. 127``, and samples may enter again from edge ``C + 128``.
 ``HIST_STATUS.BUSY`` is 1 while a sample is in flight or a clear is pending or
-running.
+running. ``rst_n`` leaves a clear pending, which starts at the first edge ``C``
+at which an APB transfer can land after the reset, so every bin reads 0 after
+it and ``BUSY`` reads 1 for the transfers that land at edges ``C`` to ``C +
+127``. A datapath reset restarts the slot count ``q`` and keeps the bins and
+the samples in flight.
 
 Bin ``b`` reads at offset ``0x1000 + 4b``. A read is served while ``RUN`` is 0
 and ``BUSY`` is 0. It holds ``pready`` low for one clock of its access phase
@@ -736,7 +742,8 @@ flight. The counters themselves and the snapshot are kept.
 8.1 Access
 ----------
 
-The APB4 slave answers every transfer in its access phase with no wait state.
+The APB4 slave answers every transfer in its access phase with no wait state,
+except the histogram bin reads of section 6.11, which take one.
 ``paddr[1:0]`` and ``pprot`` are ignored, and ``pstrb`` selects the bytes that
 a write changes. ``prdata`` is 0 except for reads of mapped registers.
 Reserved bits read 0 and ignore writes. ``pslverr`` is raised, and the write
@@ -1007,8 +1014,8 @@ the same names.
    * - 0x144
      - ``HIST_STATUS``
      - RO
-     - 0
-     - [0] ``BUSY``
+     - 0x00000001
+     - [0] ``BUSY``, 0 once the clear after reset ends
    * - 0x1000 + 4b
      - ``HIST[b]``
      - RO

@@ -36,7 +36,7 @@
  *   afe_order[g]    slot                g          Interleave permutation pi of the AFE
  *   adc_gain[g]     ratio               1          Gain of sub-ADC g
  *   adc_offset[g]   LSB                 0          Offset of sub-ADC g
- *   afe_latency     clocks              2          pi_code to the first word sampled with it, 2..16
+ *   afe_latency     clocks              2          pi_code to the first word sampled with it, 1..16
  *   quantize        0/1                 1          0 gives the double receiver unquantized samples
  *
  * The default of seed is the seed given to fr_model_new. The transmitted
@@ -101,8 +101,8 @@
  * that edge t captures. Its code argument is the value pi_code had at edge
  * t-1, that is the value the block drove after edge t-2. With afe_latency L
  * the word of edge t is sampled with the code the block drove after edge t-L,
- * so the argument is used at once for L = 2. An AFE latency of 1 cannot be
- * modelled through this argument.
+ * so the argument is used at once for L = 2. For L = 1 the caller passes
+ * instead the value pi_code took after edge t-1, which the model uses at once.
  *
  * At edge t the testbench calls fr_rx_reset when rst_n was sampled low, and
  * otherwise fr_rx_apb (only when a transfer lands) followed by fr_rx_edge.
@@ -110,6 +110,16 @@
  * prdata, the register value before edge t. The getters then return the
  * outputs after edge t. rst_n is released through two edges, so pready is
  * low after the first edge with rst_n high and high after the second.
+ *
+ * A histogram read (HIST[b]) that is served holds pready low for one clock.
+ * fr_rx_apb_wait, called at the edge that ends the first access clock of a
+ * transfer and before fr_rx_apb or fr_rx_edge of that edge, returns 1 when
+ * the transfer takes that wait state and 0 when it completes at this edge.
+ * It returns 1 only for a read of HIST[b] while pready is high, RUN is 0 and
+ * BUSY is 0. After a 1 the testbench expects pready low, calls fr_rx_edge
+ * alone for this edge, and calls fr_rx_apb for the transfer at the next edge,
+ * where it lands. Every other transfer, a refused histogram read included,
+ * lands in its first access clock as before.
  *
  * fr_afe_symbol, fr_afe_phase_error and fr_afe_slot_phase_error describe the
  * word built by the last fr_afe_step. fr_rx_symbol(m, i) gives the
@@ -145,6 +155,7 @@ int       fr_rx_data(void *m, int chunk);
 long long fr_rx_symbol(void *m, int slot);
 int       fr_rx_code(void *m);
 int       fr_rx_pready(void *m);
+int       fr_rx_apb_wait(void *m, int write, int addr);
 
 #ifdef __cplusplus
 }
