@@ -51,10 +51,11 @@ module fr_tb;
 
   localparam int DATA_CHUNKS = WORD_BITS / 32;
 
-  fr_tb_mode_tests env;
+  fr_tb_adapt_tests env;
   apb_phase_t     apb_phase;
   fr_tb_apb_item  apb_active;
   int             apb_idle_left;
+  bit             apb_waited;
   bit             rst_at_edge;
   bit             expected_pready;
 
@@ -104,7 +105,10 @@ module fr_tb;
 
   function automatic void next_apb_phase(bit landed);
     case (apb_phase)
-      APB_SETUP: apb_phase = APB_ACCESS;
+      APB_SETUP: begin
+        apb_phase  = APB_ACCESS;
+        apb_waited = 1'b0;
+      end
       APB_ACCESS: begin
         if (landed) begin
           apb_active = null;
@@ -214,7 +218,20 @@ module fr_tb;
           "edge %0d: pready expected %0d, seen %b", env.edge_count, expected_ready, apb_rsp.pready
           ));
     end
+    if (!expected_pready && expected_ready != 0) env.ready_edge = env.edge_count + 1;
     expected_pready = 1'(expected_ready);
+  endfunction
+
+  // A served histogram read takes one wait state. The model decides it at
+  // the edge that ends the first access clock, before that edge is taken.
+  function automatic bit wait_state();
+    bit waiting;
+    if (apb_phase != APB_ACCESS || apb_waited) return 1'b0;
+    waiting = fr_rx_apb_wait(env.model, int'(apb_active.write), int'(apb_active.addr)) != 0;
+    if (env.twin != null) begin
+      void'(fr_rx_apb_wait(env.twin, int'(apb_active.write), int'(apb_active.addr)));
+    end
+    return waiting;
   endfunction
 
   task automatic cycle_loop();
@@ -222,6 +239,7 @@ module fr_tb;
     logic  sampled_pslverr;
     data_t sampled_prdata;
     bit    landed;
+    bit    waiting;
     code_t code_before;
     int    twin_code_before;
 
@@ -232,6 +250,7 @@ module fr_tb;
     apb_phase        = APB_IDLE;
     apb_active       = null;
     apb_idle_left    = 0;
+    apb_waited       = 1'b0;
     expected_pready  = 1'b0;
     code_before      = '0;
     twin_code_before = 0;
@@ -252,19 +271,27 @@ module fr_tb;
         fr_rx_reset(env.model);
         if (env.twin != null) fr_rx_reset(env.twin);
         env.note_rst_n(env.edge_count);
+        apb_waited = 1'b0;
         if (sampled_pready !== 1'b0) begin
           env.fail($sformatf("edge %0d: pready high under rst_n", env.edge_count));
         end
       end else begin
-        if (sampled_pready !== expected_pready) begin
+        waiting = wait_state();
+        if (sampled_pready !== (expected_pready && !waiting)) begin
           env.fail($sformatf(
-                   "edge %0d: pready before the edge expected %0d, seen %b",
+                   "edge %0d: pready before the edge expected %0d, seen %b%s",
                    env.edge_count,
-                   expected_pready,
-                   sampled_pready
+                   expected_pready && !waiting,
+                   sampled_pready,
+                   apb_active != null ? {" in ", apb_active.describe()} : ""
                    ));
         end
-        landed = apb_phase == APB_ACCESS && sampled_pready === 1'b1;
+        if (waiting) begin
+          apb_waited = 1'b1;
+          apb_active.waits++;
+          env.wait_states++;
+        end
+        landed = apb_phase == APB_ACCESS && !waiting && sampled_pready === 1'b1;
         if (landed) land_transfer(apb_active, sampled_pslverr, sampled_prdata);
         fr_rx_edge(env.model);
         if (env.twin != null) fr_rx_edge(env.twin);

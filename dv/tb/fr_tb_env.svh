@@ -35,7 +35,12 @@ class fr_tb_env;
   int            valid_edges     [$];
   int            words;
   int            transfers;
+  int            wait_states;
   int            checks;
+
+  // First edge at which a transfer can land after rst_n, where the
+  // histogram clear after reset starts
+  int            ready_edge;
 
   // Datapath state as the tests have set it
   bit            dp_reset_state;
@@ -117,6 +122,14 @@ class fr_tb_env;
   int            rx_gaps_move;
   int            rx_repeats_move;
   int            valid_low_checked;
+
+  // Histogram: HIST_CTRL writes as they landed, and the entry edge and
+  // aligned word index of every sample since rst_n
+  int            hist_write_edges[$];
+  bit            hist_write_run  [$];
+  bit            hist_write_clear[$];
+  int            hist_entry_edges[$];
+  int            hist_entry_words[$];
   // verilog_format: on
 
   function new(string test_name, int unsigned seed, string cases_dir);
@@ -135,6 +148,8 @@ class fr_tb_env;
     this.code_unwrapped   = 0;
     this.words            = 0;
     this.transfers        = 0;
+    this.wait_states      = 0;
+    this.ready_edge       = 0;
     this.checks           = 0;
     this.dp_reset_state   = 1'b1;
     this.dp_release_edge  = 0;
@@ -181,8 +196,8 @@ class fr_tb_env;
     if (checks < minimum_checks) begin
       fail($sformatf("made %0d checks, fewer than the %0d expected", checks, minimum_checks));
     end
-    $display("tb: %0d edges, %0d words, %0d transfers, %0d checks", edge_count, words, transfers,
-             checks);
+    $display("tb: %0d edges, %0d words, %0d transfers, %0d wait states, %0d checks", edge_count,
+             words, transfers, wait_states, checks);
     $display("TEST PASSED %s %0d", test_name, seed);
     $finish;
   endfunction
@@ -370,6 +385,11 @@ class fr_tb_env;
     forward_edges.delete();
     backward_edges.delete();
     bubble_edges.delete();
+    hist_write_edges.delete();
+    hist_write_run.delete();
+    hist_write_clear.delete();
+    hist_entry_edges.delete();
+    hist_entry_words.delete();
   endfunction
 
   // Words in flight are dropped, and so are the counts not yet landed
@@ -382,6 +402,10 @@ class fr_tb_env;
     cancel_counts(forward_edges, at_edge);
     cancel_counts(backward_edges, at_edge);
     cancel_counts(bubble_edges, at_edge);
+    while (hist_entry_edges.size() > 0 && hist_entry_edges[$] > at_edge) begin
+      void'(hist_entry_edges.pop_back());
+      void'(hist_entry_words.pop_back());
+    end
   endfunction
 
   function void cancel_counts(ref int edges[$], input int at_edge);
@@ -418,6 +442,13 @@ class fr_tb_env;
         end
       end
       FR_ALIGN: if (item.strb[0]) loop_align = int'(item.wdata[6:0]);
+      FR_HIST_CTRL: begin
+        if (item.strb[0]) begin
+          hist_write_edges.push_back(at_edge);
+          hist_write_run.push_back(item.wdata[0]);
+          hist_write_clear.push_back(item.wdata[1]);
+        end
+      end
       FR_ORDER: begin
         merged       = merge_strobes(order_shadow, item.wdata, item.strb);
         order_shadow = merged & 32'h7777_7777;
@@ -524,6 +555,8 @@ class fr_tb_env;
       valid_expected[at_edge+RX_LATENCY] = 1'b0;
     end else begin
       valid_expected[at_edge+RX_LATENCY] = aligned_index >= DETECT_DELAY;
+      hist_entry_edges.push_back(at_edge + HIST_ENTRY);
+      hist_entry_words.push_back(aligned_index);
       aligned_tags.push_back(tag_after_edge.exists(at_edge - 3) ? tag_after_edge[at_edge-3] :
                                                                     apply_count);
       aligned_index++;

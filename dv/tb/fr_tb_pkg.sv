@@ -51,6 +51,11 @@ package fr_tb_pkg;
   );
   import "DPI-C" function int fr_rx_code(input chandle model);
   import "DPI-C" function int fr_rx_pready(input chandle model);
+  import "DPI-C" function int fr_rx_apb_wait(
+    input chandle model,
+    input int     write,
+    input int     addr
+  );
 
   // Symbol indices and phases, for the accounting and the lock figures
   import "DPI-C" function longint fr_afe_symbol(
@@ -92,6 +97,7 @@ package fr_tb_pkg;
   localparam addr_t FR_DFE              = 13'h04C;
   localparam addr_t FR_THRESH           = 13'h050;
   localparam addr_t FR_MLSE             = 13'h054;
+  localparam addr_t FR_LEVEL            = 13'h058;
   localparam addr_t FR_CDR_MANUAL       = 13'h060;
   localparam addr_t FR_CDR_CTRL         = 13'h064;
   localparam addr_t FR_CDR_FD           = 13'h068;
@@ -112,6 +118,18 @@ package fr_tb_pkg;
   localparam addr_t FR_CDR_PHASE        = 13'h0C0;
   localparam addr_t FR_CDR_FREQ         = 13'h0C4;
   localparam addr_t FR_DETECT           = 13'h0C8;
+  localparam addr_t FR_ADAPT_CTRL       = 13'h100;
+  localparam addr_t FR_ADAPT_STEP       = 13'h104;
+  localparam addr_t FR_LIVE_TAP_LO      = 13'h110;
+  localparam addr_t FR_LIVE_TAP_HI      = 13'h114;
+  localparam addr_t FR_LIVE_DFE         = 13'h118;
+  localparam addr_t FR_LIVE_MLSE        = 13'h11C;
+  localparam addr_t FR_LIVE_THRESH      = 13'h120;
+  localparam addr_t FR_LIVE_LEVEL       = 13'h124;
+  localparam addr_t FR_LIVE_AGC         = 13'h128;
+  localparam addr_t FR_HIST_CTRL        = 13'h140;
+  localparam addr_t FR_HIST_STATUS      = 13'h144;
+  localparam addr_t FR_HIST             = 13'h1000;
 
   localparam data_t FR_ID_VALUE         = 32'h4652_0001;
 
@@ -128,9 +146,26 @@ package fr_tb_pkg;
   localparam data_t PRBS_CTRL_RESEED    = 32'h8000_0000;
   localparam data_t CNT_CTRL_SNAPSHOT   = 32'h0000_0001;
   localparam data_t CNT_CTRL_CLEAR      = 32'h0000_0002;
+  localparam data_t ADAPT_H1_EN         = 32'h0000_0100;
+  localparam data_t ADAPT_A_EN          = 32'h0000_0200;
+  localparam data_t ADAPT_LEVEL_EN      = 32'h0000_0400;
+  localparam data_t ADAPT_AGC_EN        = 32'h0000_0800;
+  localparam data_t ADAPT_ALL_EN        = 32'h0000_0FFF;
+  localparam data_t LEVEL_RESET         = 32'h4818_E8B8;
+  localparam data_t THRESH_RESET        = 32'h0030_00D0;
+  localparam data_t HIST_CTRL_RUN       = 32'h0000_0001;
+  localparam data_t HIST_CTRL_CLEAR     = 32'h0000_0002;
+  localparam data_t HIST_STATUS_BUSY    = 32'h0000_0001;
 
   // Detector delay in aligned words
   localparam int    DETECT_DELAY        = 52;
+
+  // Adaptation and histogram timing, in edges from the capture of a word
+  localparam int    ADAPT_LATENCY       = 9;
+  localparam int    HIST_ENTRY          = 6;
+  localparam int    HIST_COUNT          = 8;
+  localparam int    HIST_CLEAR_EDGES    = 128;
+  localparam int    HIST_BIN_COUNT      = 1024;
   // verilog_format: on
 
   // One row per mapped register: reset value, bits that read back what was
@@ -192,6 +227,7 @@ package fr_tb_pkg;
     rows.push_back('{FR_DFE, "DFE", 32'h0000_0000, 32'h0000_00FF, 1'b0});
     rows.push_back('{FR_THRESH, "THRESH", 32'h0030_00D0, 32'h00FF_FFFF, 1'b0});
     rows.push_back('{FR_MLSE, "MLSE", 32'h0000_0000, 32'h0000_00FF, 1'b0});
+    rows.push_back('{FR_LEVEL, "LEVEL", LEVEL_RESET, 32'hFFFF_FFFF, 1'b0});
     rows.push_back('{FR_CDR_MANUAL, "CDR_MANUAL", 32'h0000_0000, 32'h0000_007F, 1'b0});
     rows.push_back('{FR_CDR_CTRL, "CDR_CTRL", cdr_ctrl_reset(), 32'h000F_FFF1, 1'b0});
     rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h0FFF_FFFF, 1'b0});
@@ -213,10 +249,31 @@ package fr_tb_pkg;
     rows.push_back('{FR_CNT_SLIP_FWD, "CNT_SLIP_FWD", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CNT_SLIP_BWD, "CNT_SLIP_BWD", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CNT_DROPPED, "CNT_DROPPED", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_ADAPT_CTRL, "ADAPT_CTRL", 32'h0, 32'h0000_0FFF, 1'b0});
+    rows.push_back('{FR_ADAPT_STEP, "ADAPT_STEP", 32'h0006_6666, 32'h000F_FFFF, 1'b0});
+    rows.push_back('{FR_LIVE_TAP_LO, "LIVE_TAP_LO", 32'h0000_0040, '0, 1'b1});
+    rows.push_back('{FR_LIVE_TAP_HI, "LIVE_TAP_HI", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_LIVE_DFE, "LIVE_DFE", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_LIVE_MLSE, "LIVE_MLSE", 32'h0, '0, 1'b1});
+    rows.push_back('{FR_LIVE_THRESH, "LIVE_THRESH", THRESH_RESET, '0, 1'b1});
+    rows.push_back('{FR_LIVE_LEVEL, "LIVE_LEVEL", LEVEL_RESET, '0, 1'b1});
+    rows.push_back('{FR_LIVE_AGC, "LIVE_AGC", 32'h0000_0080, '0, 1'b1});
+    rows.push_back('{FR_HIST_CTRL, "HIST_CTRL", 32'h0, 32'h0000_0001, 1'b0});
+    rows.push_back('{FR_HIST_STATUS, "HIST_STATUS", HIST_STATUS_BUSY, '0, 1'b1});
+  endfunction
+
+  // HIST[b] fills the upper half of the address space
+  function automatic bit is_hist(addr_t addr);
+    return addr >= FR_HIST;
+  endfunction
+
+  function automatic addr_t hist_addr(int bin);
+    return FR_HIST + addr_t'(4 * bin);
   endfunction
 
   function automatic bit is_mapped(addr_t addr);
     reg_row_t rows[$];
+    if (is_hist(addr)) return 1'b1;
     register_table(rows);
     foreach (rows[i]) if (rows[i].addr == {addr[APB_ADDR_W-1:2], 2'b00}) return 1'b1;
     return 1'b0;
@@ -308,6 +365,7 @@ package fr_tb_pkg;
     data_t       rdata;
     logic        slverr;
     int          edge_landed;
+    int          waits;
     int          twin_rdata;
 
     function new(bit write, addr_t addr, data_t wdata, strb_t strb);
@@ -321,11 +379,12 @@ package fr_tb_pkg;
       this.expect_data  = '0;
       this.expect_mask  = '0;
       this.done         = 1'b0;
+      this.waits        = 0;
     endfunction
 
     function string describe();
-      if (write) return $sformatf("write 0x%03h = 0x%08h strb %b", addr, wdata, strb);
-      return $sformatf("read 0x%03h", addr);
+      if (write) return $sformatf("write 0x%04h = 0x%08h strb %b", addr, wdata, strb);
+      return $sformatf("read 0x%04h", addr);
     endfunction
   endclass
 
@@ -518,5 +577,6 @@ package fr_tb_pkg;
   `include "fr_tb_tests.svh"
   `include "fr_tb_cdr_tests.svh"
   `include "fr_tb_mode_tests.svh"
+  `include "fr_tb_adapt_tests.svh"
 
 endpackage

@@ -92,8 +92,34 @@ class fr_tb_tests extends fr_tb_env;
   task check_reset_values();
     reg_row_t rows[$];
     register_table(rows);
-    foreach (rows[i]) read_expect(rows[i].addr, rows[i].reset);
+    foreach (rows[i]) begin
+      if (rows[i].addr == FR_HIST_STATUS) check_hist_busy_after_reset();
+      else read_expect(rows[i].addr, rows[i].reset);
+    end
   endtask
+
+  // The clear that rst_n leaves runs from the first edge at which a transfer
+  // can land, so BUSY reads 1 for the transfers landing in the 128 edges
+  // from there
+  task check_hist_busy_after_reset();
+    fr_tb_apb_item item;
+    bit            busy;
+    item = post(1'b0, FR_HIST_STATUS, '0, '0, 0);
+    finish(item);
+    busy = item.edge_landed < ready_edge + HIST_CLEAR_EDGES;
+    require(item.rdata == (busy ? HIST_STATUS_BUSY : 0), $sformatf(
+            "edge %0d: HIST_STATUS 0x%08h, %0d edges after the first ready edge %0d",
+            item.edge_landed,
+            item.rdata,
+            item.edge_landed - ready_edge,
+            ready_edge
+            ));
+  endtask
+
+  // Signed byte k of a register word
+  function int byte_of(data_t word, int k);
+    return int'(signed'(word[8*k+:8]));
+  endfunction
 
   task test_registers();
     reg_row_t rows[$];
@@ -144,11 +170,81 @@ class fr_tb_tests extends fr_tb_env;
       read_expect(row.addr, merged & row.writable);
     end
 
+    check_live_apply();
+
     // rst_n brings every register back
     reset_block(rng.range(1, 4));
     check_reset_values();
     drain();
     pass(0, 300);
+  endtask
+
+  // The datapath is held in reset, so no update moves the active set and the
+  // LIVE_ registers show exactly what each APPLY copied
+  task check_live_apply();
+    addr_t shadow_addrs[7];
+    addr_t live_addrs  [7];
+    data_t masks       [7];
+    data_t live        [7];
+    data_t written     [7];
+    data_t enables;
+    shadow_addrs = '{FR_FFE_TAP_LO, FR_FFE_TAP_HI, FR_DFE, FR_MLSE, FR_THRESH, FR_LEVEL, FR_AGC};
+    live_addrs = '{FR_LIVE_TAP_LO, FR_LIVE_TAP_HI, FR_LIVE_DFE, FR_LIVE_MLSE, FR_LIVE_THRESH,
+                   FR_LIVE_LEVEL, FR_LIVE_AGC};
+    masks = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFF, 32'hFF, 32'h00FF_FFFF, 32'hFFFF_FFFF, 32'hFF};
+    set_dp_reset(1'b1);
+
+    // Adaptation off: every written register reaches the active set
+    write(FR_ADAPT_CTRL, 0, 4'hF, 0);
+    foreach (live[i]) begin
+      live[i] = rng.next32() & masks[i];
+      write(shadow_addrs[i], live[i], 4'hF, 0);
+    end
+    apply();
+    foreach (live[i]) read_expect(live_addrs[i], live[i]);
+
+    // Enabled fields keep their live values through an APPLY
+    for (int round = 0; round < 6; round++) begin
+      bit marked[7];
+      enables = data_t'(rng.next32()) & ADAPT_ALL_EN;
+      if (round == 0) enables = ADAPT_ALL_EN;
+      if (round == 1) enables = 0;
+      write(FR_ADAPT_CTRL, enables, 4'hF, 0);
+      foreach (written[i]) begin
+        written[i] = rng.next32() & masks[i];
+        marked[i]  = rng.chance(80);
+        if (marked[i]) write(shadow_addrs[i], written[i], 4'hF, 0);
+      end
+      apply();
+      foreach (written[i]) begin
+        if (!marked[i]) continue;
+        case (i)
+          0, 1: begin
+            for (int k = 0; k < 4; k++) begin
+              if (!enables[4*i+k]) live[i][8*k+:8] = written[i][8*k+:8];
+            end
+          end
+          2: if ((enables & ADAPT_H1_EN) == 0) live[i] = written[i];
+          3: if ((enables & ADAPT_A_EN) == 0) live[i] = written[i];
+          4, 5: if ((enables & ADAPT_LEVEL_EN) == 0) live[i] = written[i];
+          default: if ((enables & ADAPT_AGC_EN) == 0) live[i] = written[i];
+        endcase
+      end
+      foreach (live[i]) read_expect(live_addrs[i], live[i]);
+    end
+
+    // Nothing written since the last APPLY, then a write that changes nothing
+    write(FR_ADAPT_CTRL, 0, 4'hF, 0);
+    apply();
+    foreach (live[i]) read_expect(live_addrs[i], live[i]);
+    foreach (shadow_addrs[i]) begin
+      data_t shadow;
+      read(shadow_addrs[i], shadow, 0);
+      write(shadow_addrs[i], shadow, 4'hF, 0);
+      live[i] = shadow;
+    end
+    apply();
+    foreach (live[i]) read_expect(live_addrs[i], live[i]);
   endtask
 
   // ==========================================================================
@@ -192,7 +288,17 @@ class fr_tb_tests extends fr_tb_env;
     for (addr_t a = 13'h0A8; a < 13'h0B0; a += 4) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h0B8; a < 13'h0C0; a += 4) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h0C8; a < 13'h100; a += 4) if (!is_mapped(a)) read_expect(a, 0, '1, 1);
-    for (addr_t a = 13'h1000; a < 13'h1010; a += 4) read_expect(a, 0, '1, 1);
+    for (addr_t a = 13'h100; a < 13'h148; a += 4) begin
+      if (!is_mapped(a)) begin
+        write(a, '1, 4'hF, 1);
+        read_expect(a, 0, '1, 1);
+      end
+    end
+    for (int trial = 0; trial < 40; trial++) begin
+      addr = addr_t'(rng.range(13'h148, 13'hFFF));
+      if (rng.chance(50)) write(addr, rng.next32(), 4'(rng.range(0, 15)), 1);
+      else read_expect(addr, 0, '1, 1);
+    end
 
     // Writes to read-only registers, full and partial strobes
     foreach (rows[i]) begin
@@ -264,12 +370,87 @@ class fr_tb_tests extends fr_tb_env;
 
     // Nothing refused has changed a register
     foreach (rows[i]) begin
-      if (rows[i].addr != FR_ORDER && rows[i].addr != FR_PRBS_CTRL) begin
+      if (rows[i].addr != FR_ORDER && rows[i].addr != FR_PRBS_CTRL &&
+          rows[i].addr != FR_HIST_STATUS) begin
         read_expect(rows[i].addr, rows[i].reset);
       end
     end
+
+    check_hist_access();
     drain();
     pass(0, 300);
+  endtask
+
+  // One histogram transfer with the outcome the specification gives
+  task hist_transfer(bit write, int bin, bit refused, int low_bits = 0, strb_t strb = 4'hF);
+    fr_tb_apb_item item;
+    item = post(write, hist_addr(bin) | addr_t'(low_bits), rng.next32(), strb, refused);
+    if (!write && !refused) begin
+      item.expect_data = 0;
+      item.expect_mask = '1;
+    end
+    finish(item);
+    require(item.waits == (write || refused ? 0 : 1), $sformatf(
+            "edge %0d: %s took %0d wait states, the specification gives %0d",
+            item.edge_landed,
+            item.describe(),
+            item.waits,
+            write || refused ? 0 : 1
+            ));
+  endtask
+
+  task wait_hist_idle();
+    data_t status;
+    do read(FR_HIST_STATUS, status, 0); while ((status & HIST_STATUS_BUSY) != 0);
+  endtask
+
+  // The datapath stays in reset, so no sample enters and every bin holds 0
+  task check_hist_access();
+    data_t status;
+
+    // Refused while the clear after rst_n runs, writes refused always
+    reset_block(rng.range(1, 4));
+    for (int i = 0; i < 12; i++) hist_transfer(rng.chance(30), rng.range(0, HIST_BIN_COUNT - 1), 1);
+    check_hist_busy_after_reset();
+    wait_hist_idle();
+    for (int i = 0; i < 24; i++) begin
+      bit write;
+      write = rng.chance(25);
+      hist_transfer(write, rng.range(0, HIST_BIN_COUNT - 1), write, rng.range(0, 3),
+                    4'(rng.range(0, 15)));
+    end
+    hist_transfer(1'b0, 0, 1'b0);
+    hist_transfer(1'b0, HIST_BIN_COUNT - 1, 1'b0);
+
+    // Refused while RUN is 1, even with nothing to count
+    write(FR_HIST_CTRL, HIST_CTRL_RUN, 4'hF, 0);
+    read_expect(FR_HIST_CTRL, HIST_CTRL_RUN);
+    for (int i = 0; i < 6; i++) hist_transfer(rng.chance(30), rng.range(0, HIST_BIN_COUNT - 1), 1);
+    write(FR_HIST_CTRL, 0, 4'hF, 0);
+    hist_transfer(1'b0, rng.range(0, HIST_BIN_COUNT - 1), 1'b0);
+
+    // CLEAR acts only under its strobe and reads 0
+    write(FR_HIST_CTRL, HIST_CTRL_CLEAR | HIST_CTRL_RUN, 4'b1110, 0);
+    read_expect(FR_HIST_CTRL, 0);
+    read_expect(FR_HIST_STATUS, 0);
+    hist_transfer(1'b0, rng.range(0, HIST_BIN_COUNT - 1), 1'b0);
+
+    // A commanded clear refuses reads until it ends
+    write(FR_HIST_CTRL, HIST_CTRL_CLEAR, 4'h1, 0);
+    read_expect(FR_HIST_CTRL, 0);
+    read_expect(FR_HIST_STATUS, HIST_STATUS_BUSY);
+    for (int i = 0; i < 4; i++) hist_transfer(1'b0, rng.range(0, HIST_BIN_COUNT - 1), 1'b1);
+    wait_hist_idle();
+    hist_transfer(1'b0, rng.range(0, HIST_BIN_COUNT - 1), 1'b0);
+
+    // RUN and CLEAR together: RUN reads back, and reads stay refused
+    write(FR_HIST_CTRL, HIST_CTRL_CLEAR | HIST_CTRL_RUN, 4'hF, 0);
+    read_expect(FR_HIST_CTRL, HIST_CTRL_RUN);
+    read(FR_HIST_STATUS, status, 0);
+    hist_transfer(1'b0, rng.range(0, HIST_BIN_COUNT - 1), 1'b1);
+    write(FR_HIST_CTRL, 0, 4'hF, 0);
+    wait_hist_idle();
+    hist_transfer(1'b0, rng.range(0, HIST_BIN_COUNT - 1), 1'b0);
   endtask
 
   // ==========================================================================
@@ -794,7 +975,7 @@ class fr_tb_tests extends fr_tb_env;
 
     for (int action = 0; action < actions; action++) begin
       case (rng.range(
-          0, 12
+          0, 16
       ))
         0, 1: begin
           if (rng.chance(75)) config_set.nominal(rng, afe_order);
@@ -838,6 +1019,40 @@ class fr_tb_tests extends fr_tb_env;
           write(FR_MLSE, rng.next32(), 4'(rng.range(0, 15)));
           if (rng.chance(50)) write(FR_MODE, rng.next32() | MODE_MLSE, 4'h1);
           if (rng.chance(70)) apply();
+        end
+        12: begin
+          value = rng.chance(30) ? rng.next32() : rng.next32() & rng.next32() & rng.next32();
+          write(FR_ADAPT_CTRL, value, 4'(rng.range(0, 15)));
+        end
+        13: begin
+          value = 0;
+          for (int field = 0; field < 5; field++) value[4*field+:4] = 4'(rng.range(0, 10));
+          write(FR_ADAPT_STEP, value, 4'(rng.range(0, 15)));
+        end
+        14: begin
+          write(FR_LEVEL, rng.next32(), 4'(rng.range(0, 15)));
+          if (rng.chance(50)) write(FR_AGC, rng.range(100, 160), 4'hF);
+          if (rng.chance(60)) apply();
+        end
+        15: begin
+          case (rng.range(0, 3))
+            0: write(FR_HIST_CTRL, rng.next32(), 4'(rng.range(0, 15)));
+            1: read(FR_HIST_STATUS, value);
+            default: begin
+              for (int i = 0; i < rng.range(1, 4); i++) begin
+                fr_tb_apb_item item;
+                item = post(rng.chance(10), hist_addr(rng.range(0, HIST_BIN_COUNT - 1)) |
+                            addr_t'(rng.range(0, 3)), rng.next32(), 4'(rng.range(0, 15)));
+                finish(item);
+              end
+            end
+          endcase
+        end
+        16: begin
+          for (int i = 0; i < rng.range(1, 4); i++) begin
+            read(rng.chance(50) ? FR_LIVE_TAP_LO + addr_t'(4 * rng.range(0, 6)) : FR_HIST_STATUS,
+                 value);
+          end
         end
         default: begin
           for (int i = 0; i < rng.range(1, 6); i++) read_any();
