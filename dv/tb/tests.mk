@@ -34,6 +34,12 @@ TB_MLSE_CODES := tb_mlse_pam4 tb_mlse_pam4_gray tb_mlse_pam4_precode tb_mlse_pam
 TB_MODE := tb_mlse_ties tb_mlse_full_scale tb_mode_switch tb_mlse_bubbles tb_mlse_drift \
            tb_mlse_apply
 
+# Adaptation and histogram
+TB_ADAPT_CONVERGE := tb_adapt_pam4 tb_adapt_pam4_mlse tb_adapt_nrz tb_adapt_nrz_mlse
+
+TB_ADAPT := tb_adapt_nrz_threshold tb_adapt_dp_reset tb_adapt_rst_n tb_adapt_disable \
+            tb_adapt_apply tb_hist_hazard tb_hist_clear tb_hist_random tb_hist_eye
+
 # ----------------------------------------------------------------------------
 # Layout size, 16 symbols a clock
 # ----------------------------------------------------------------------------
@@ -50,7 +56,10 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                $(foreach seed,1 2 3 4 5 6,tb_random_cdr:$(seed)) \
                $(foreach test,$(TB_MLSE_CODES),$(test):1) \
                $(foreach test,$(TB_MODE),$(test):1 $(test):2) \
-               tb_mode_switch:3 tb_mode_switch:4 tb_mlse_ties:3
+               tb_mode_switch:3 tb_mode_switch:4 tb_mlse_ties:3 \
+               $(foreach test,$(TB_ADAPT_CONVERGE),$(test):1 $(test):2) \
+               $(foreach test,$(TB_ADAPT),$(test):1 $(test):2) \
+               tb_adapt_loop:1 tb_adapt_loop:2
 
 # ----------------------------------------------------------------------------
 # Product size, 128 symbols a clock
@@ -72,13 +81,15 @@ TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_wrap_full_scale_afe1:3 tb_wrap_full_scale_afe8:4 \
                 tb_slip_after_dp_reset_afe8:4 tb_slip_after_rst_n_afe1:3 \
                 tb_lock_plus_afe1:1 tb_lock_minus_afe1:2 \
-                tb_lock_plus_afe8:1 tb_lock_minus_afe8:2
+                tb_lock_plus_afe8:1 tb_lock_minus_afe8:2 \
+                tb_adapt_pam4_mlse:3 tb_adapt_loop:3
 
 # ----------------------------------------------------------------------------
 # Simulator, at 16 symbols
 # ----------------------------------------------------------------------------
 TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
-                tb_lock_minus:1 tb_bubbles:1 tb_manual_steps:1 tb_mlse_ties:1 tb_mode_switch:1
+                tb_lock_minus:1 tb_bubbles:1 tb_manual_steps:1 tb_mlse_ties:1 tb_mode_switch:1 \
+                tb_hist_hazard:1 tb_adapt_disable:1
 
 # ----------------------------------------------------------------------------
 # Known failures
