@@ -19,13 +19,18 @@ RTL_LIST   = rtl/$(TOP)_$(1).f
 LINT_WAIVE := rtl/fr_lint.vlt
 SDC        := syn/$(TOP).sdc
 
-# ASAP7 RVT cells at the slow corner
+# Simulation models of the PDK macros. Lint and the testbenches read them, and
+# synthesis takes the macros from their Liberty files instead.
+MACRO_MODELS := dv/macro/fakeregfile_128x64.v
+
+# ASAP7 RVT cells and the histogram's register file macro at the slow corner
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBERTY := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                 $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                 $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                 $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/fakeregfile_128x64.lib
 
 include tools/tools.mk
 
@@ -41,9 +46,9 @@ lint:
 	for size in $(SIZES); do \
 	  echo "lint $$size: verilator"; \
 	  $(VERILATOR) --quiet --lint-only -Wall --top-module $(TOP) $(LINT_WAIVE) \
-	    -f $(call RTL_LIST,$$size); \
+	    -f $(call RTL_LIST,$$size) $(MACRO_MODELS); \
 	  echo "lint $$size: slang"; \
-	  $(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$$size); \
+	  $(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$$size) $(MACRO_MODELS); \
 	done
 
 # ----------------------------------------------------------------------------
@@ -93,7 +98,7 @@ $(MODEL_LIB): $(MODEL_OBJ)
 VERILATOR_TB = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                -Wno-fatal --x-assign unique --x-initial unique \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
-               $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) -f $(TB_LIST) \
+               $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
                $(abspath $(MODEL_LIB)) -LDFLAGS -lm
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
@@ -287,7 +292,7 @@ test-sim:
 	for word in $(TB_TESTS_SIM); do \
 	  name=$${word%%:*}; seed=$${word##*:}; \
 	  record sim/$$word "TEST PASSED $$name $$seed" \
-	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
+	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
 	done
 
 # A known failure matches the whole label or the part behind the folder.
@@ -343,14 +348,19 @@ formal:
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# The product size by default. SYNTH_SIZE=16 runs the layout size with the
+# same script and constraints.
+SYNTH_SIZE ?= 128
+SYNTH_DIR  := $(BUILD)/synth/$(SYNTH_SIZE)
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	@if ! $(call SYNTH,$(call RTL_LIST,128),$(SDC),$(BUILD)/synth) \
-	    > $(BUILD)/synth/synth.log 2>&1; then \
-	  tail -30 $(BUILD)/synth/synth.log; \
+	@mkdir -p $(SYNTH_DIR)
+	@if ! $(call SYNTH,$(call RTL_LIST,$(SYNTH_SIZE)),$(SDC),$(SYNTH_DIR)) \
+	    > $(SYNTH_DIR)/synth.log 2>&1; then \
+	  tail -30 $(SYNTH_DIR)/synth.log; \
 	  exit 1; \
 	fi; \
-	cat $(BUILD)/synth/report.txt
+	cat $(SYNTH_DIR)/report.txt
 
 # ----------------------------------------------------------------------------
 # Housekeeping

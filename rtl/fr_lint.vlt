@@ -16,12 +16,3 @@ lint_off -rule UNUSEDSIGNAL -file "*.sv" -match "*'in_cfg'*"
 
 // The PRBS checker needs only the line code of the output word's mode
 lint_off -rule UNUSEDSIGNAL -file "*/fr_top.sv" -match "*'rx_mode'*"
-
-// The adaptation, histogram and LEVEL registers stay unmapped until their units
-// are built, so their offsets and fields are not read yet
-lint_off -rule UNUSEDPARAM -file "*/fr_regs_pkg.sv" -match "*'LEVEL_OFFSET'*"
-lint_off -rule UNUSEDPARAM -file "*/fr_regs_pkg.sv" -match "*'ADAPT_CTRL_OFFSET'*"
-lint_off -rule UNUSEDPARAM -file "*/fr_regs_pkg.sv" -match "*'ADAPT_STEP_OFFSET'*"
-lint_off -rule UNUSEDPARAM -file "*/fr_regs_pkg.sv" -match "*'LIVE_*"
-lint_off -rule UNUSEDPARAM -file "*/fr_regs_pkg.sv" -match "*'HIST_*"
-

@@ -7,8 +7,10 @@ module fr_regs
   import fr_pkg::*;
   import fr_regs_pkg::*;
 #(
-    parameter type req_t = fr_pkg::fr_apb_req_t,
-    parameter type rsp_t = fr_pkg::fr_apb_rsp_t
+    parameter type req_t       = fr_pkg::fr_apb_req_t,
+    parameter type rsp_t       = fr_pkg::fr_apb_rsp_t,
+    parameter type hist_read_t = fr_pkg::fr_hist_read_t,
+    parameter type hist_data_t = fr_pkg::fr_hist_data_t
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -16,9 +18,15 @@ module fr_regs
     output rsp_t          apb_rsp,
     output fr_cfg_t       cfg,
     output logic          dp_reset,
+    output logic          dp_reset_landing,
     output fr_cmd_t       cmd,
     input  fr_status_t    status,
-    input  fr_count_inc_t count_inc
+    input  fr_count_inc_t count_inc,
+    input  logic          adapt_update,
+    input  fr_adapt_en_t  adapt_mask,
+    input  fr_adapt_set_t adapt_value,
+    output hist_read_t    hist_read,
+    input  hist_data_t    hist_data
 );
 
   // --------------------------------------------------------------------------
@@ -39,14 +47,11 @@ module fr_regs
   logic unused_request_bits;
   assign unused_request_bits = ^{apb_req.paddr[1:0], apb_req.pprot};
 
-  // HIST_STATUS stays unmapped until the histogram is built
-  logic unused_hist_busy;
-  assign unused_hist_busy = status.hist_busy;
-
   // --------------------------------------------------------------------------
   // Shadow and counter snapshots
   // --------------------------------------------------------------------------
   fr_dp_cfg_t                    shadow;
+  level_set_t                    shadow_level;
 
   logic       [     COUNT_W-1:0] snap_words;
   logic       [     COUNT_W-1:0] snap_ffe_sat;
@@ -84,6 +89,18 @@ module fr_regs
   word_t                         afe_latency_value;
   word_t                         cdr_phase_value;
   word_t                         cdr_freq_value;
+  word_t                         level_value;
+  word_t                         adapt_ctrl_value;
+  word_t                         adapt_step_value;
+  word_t                         live_tap_lo_value;
+  word_t                         live_tap_hi_value;
+  word_t                         live_dfe_value;
+  word_t                         live_mlse_value;
+  word_t                         live_thresh_value;
+  word_t                         live_level_value;
+  word_t                         live_agc_value;
+  word_t                         hist_ctrl_value;
+  word_t                         hist_status_value;
 
   always_comb begin
     param_value = {8'(RX_LATENCY), 8'(MLSE_BLOCKS), 8'(GROUPS), 8'(SYMBOLS)};
@@ -161,6 +178,36 @@ module fr_regs
     cdr_phase_value = APB_DATA_W'(status.cdr_phase);
 
     cdr_freq_value = APB_DATA_W'(signed'(status.cdr_freq));
+
+    level_value = shadow_level;
+
+    adapt_ctrl_value = adapt_ctrl_word(cfg.adapt_en);
+
+    adapt_step_value = adapt_step_word(cfg.adapt_step);
+
+    for (int k = 0; k < FFE_TAPS_PER_WORD; k++) begin
+      live_tap_lo_value[COEF_W*k+:COEF_W] = cfg.dp.ffe_tap[k];
+      live_tap_hi_value[COEF_W*k+:COEF_W] = cfg.dp.ffe_tap[k+FFE_TAPS_PER_WORD];
+    end
+
+    live_dfe_value = APB_DATA_W'(cfg.dp.dfe_h1);
+
+    live_mlse_value = APB_DATA_W'(cfg.dp.mlse_a);
+
+    live_thresh_value = '0;
+    for (int j = 0; j < THRESHOLDS; j++) begin
+      live_thresh_value[SAMPLE_W*j+:SAMPLE_W] = cfg.dp.thresh[j];
+    end
+
+    live_level_value = cfg.level;
+
+    live_agc_value = APB_DATA_W'(cfg.dp.agc_gain);
+
+    hist_ctrl_value = '0;
+    hist_ctrl_value[HIST_RUN_BIT] = cfg.hist_run;
+
+    hist_status_value = '0;
+    hist_status_value[HIST_BUSY_BIT] = status.hist_busy;
   end
 
   // --------------------------------------------------------------------------
@@ -170,12 +217,17 @@ module fr_regs
   logic                     read_only;
   logic                     trim_hit;
   logic  [TRIM_INDEX_W-1:0] trim_index;
+  logic                     hist_hit;
   word_t                    read_value;
 
   assign trim_index = address[2+:TRIM_INDEX_W];
   assign trim_hit   = (address[APB_ADDR_W-1:2+TRIM_INDEX_W] ==
                        TRIM_OFFSET[APB_ADDR_W-1:2+TRIM_INDEX_W])
                     && ({1'b0, trim_index} < (TRIM_INDEX_W + 1)'(GROUPS));
+
+  // The bins fill the upper half of the address space
+  assign hist_hit   = address[APB_ADDR_W-1:2+HIST_BIN_IDX_W] ==
+                      HIST_BASE[APB_ADDR_W-1:2+HIST_BIN_IDX_W];
 
   always_comb begin
     mapped     = 1'b1;
@@ -261,9 +313,47 @@ module fr_regs
         read_only  = 1'b1;
         read_value = detect_value;
       end
+      LEVEL_OFFSET:       read_value = level_value;
+      ADAPT_CTRL_OFFSET:  read_value = adapt_ctrl_value;
+      ADAPT_STEP_OFFSET:  read_value = adapt_step_value;
+      LIVE_TAP_LO_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_tap_lo_value;
+      end
+      LIVE_TAP_HI_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_tap_hi_value;
+      end
+      LIVE_DFE_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_dfe_value;
+      end
+      LIVE_MLSE_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_mlse_value;
+      end
+      LIVE_THRESH_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_thresh_value;
+      end
+      LIVE_LEVEL_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_level_value;
+      end
+      LIVE_AGC_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = live_agc_value;
+      end
+      HIST_CTRL_OFFSET:   read_value = hist_ctrl_value;
+      HIST_STATUS_OFFSET: begin
+        read_only  = 1'b1;
+        read_value = hist_status_value;
+      end
       default: begin
         if (trim_hit) begin
           read_value = trim_value[trim_index[GROUP_IDX_W-1:0]];
+        end else if (hist_hit) begin
+          read_only = 1'b1;
         end else begin
           mapped = 1'b0;
         end
@@ -299,7 +389,36 @@ module fr_regs
                             && ((afe_latency_merged < AFE_LAT_W'(AFE_LATENCY_MIN))
                             || (afe_latency_merged > AFE_LAT_W'(AFE_LAT_MAX)));
 
-  assign error = !mapped || (apb_req.pwrite
+  // --------------------------------------------------------------------------
+  // Histogram reads
+  // --------------------------------------------------------------------------
+  // A served bin read holds pready low in its first access clock and takes
+  // the RAM data in the second. Nothing can start a sample or a clear while
+  // the transfer waits, so the decision of the first clock still holds.
+  logic hist_served;
+  logic hist_request;
+  logic hist_waiting;
+  logic hist_refused;
+
+  assign hist_served  = !cfg.hist_run && !status.hist_busy;
+  assign hist_request = read_access && hist_hit && hist_served && !hist_waiting;
+  assign hist_refused = hist_hit && !hist_waiting && (apb_req.pwrite || !hist_served);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_waiting <= 1'b0;
+    end else begin
+      hist_waiting <= hist_request;
+    end
+  end
+
+  always_comb begin
+    hist_read       = '0;
+    hist_read.valid = hist_request;
+    hist_read.bin   = address[2+:HIST_BIN_IDX_W];
+  end
+
+  assign error = !mapped || hist_refused || (apb_req.pwrite
               && (read_only || order_invalid || align_invalid || afe_latency_invalid));
   assign write = access && apb_req.pwrite && !error;
 
@@ -307,15 +426,23 @@ module fr_regs
   // Write enables and commands
   // --------------------------------------------------------------------------
   fr_regs_write_t write_enable;
+  logic           ctrl_write;
+  logic           ctrl_dp_reset;
   logic           write_cnt_ctrl;
   logic           apply;
+  logic           hist_clear_request;
   logic           prbs_reseed_request;
   logic           snapshot;
   logic           clear;
 
+  // CTRL is always writable, so its enable skips the error checks and the
+  // read mux. It starts the path through the adaptation mask into the active
+  // set, which is the longest one of the register file.
+  assign ctrl_write = access && apb_req.pwrite && (address == CTRL_OFFSET);
+
   always_comb begin
     write_enable             = '0;
-    write_enable.ctrl        = write && (address == CTRL_OFFSET);
+    write_enable.ctrl        = ctrl_write;
     write_enable.mode        = write && (address == MODE_OFFSET);
     write_enable.align       = write && (address == ALIGN_OFFSET);
     write_enable.order       = write && (address == ORDER_OFFSET);
@@ -333,16 +460,24 @@ module fr_regs
     write_enable.cdr_lock    = write && (address == CDR_LOCK_OFFSET);
     write_enable.cdr_acq     = write && (address == CDR_ACQ_OFFSET);
     write_enable.afe_latency = write && (address == AFE_LATENCY_OFFSET);
+    write_enable.level       = write && (address == LEVEL_OFFSET);
+    write_enable.adapt_ctrl  = write && (address == ADAPT_CTRL_OFFSET);
+    write_enable.adapt_step  = write && (address == ADAPT_STEP_OFFSET);
+    write_enable.hist_ctrl   = write && (address == HIST_CTRL_OFFSET);
     for (int g = 0; g < GROUPS; g++) begin
       write_enable.trim[g] = write && trim_hit && (trim_index == TRIM_INDEX_W'(g));
     end
   end
 
+  // Command bits read 0, so they are set only by written bytes
+  assign ctrl_dp_reset       = apb_req.pstrb[0] ? apb_req.pwdata[CTRL_DP_RESET_BIT] : dp_reset;
   assign write_cnt_ctrl      = write && (address == CNT_CTRL_OFFSET);
-  assign apply               = write_enable.ctrl && write_value[CTRL_APPLY_BIT];
+  assign apply               = ctrl_write && apb_req.pstrb[0] && apb_req.pwdata[CTRL_APPLY_BIT];
+  assign dp_reset_landing    = ctrl_write && ctrl_dp_reset;
   assign prbs_reseed_request = write_enable.prbs_ctrl && write_value[PRBS_RESEED_BIT];
   assign snapshot            = write_cnt_ctrl && write_value[CNT_SNAPSHOT_BIT];
   assign clear               = write_cnt_ctrl && write_value[CNT_CLEAR_BIT];
+  assign hist_clear_request  = write_enable.hist_ctrl && write_value[HIST_CLEAR_BIT];
 
   // --------------------------------------------------------------------------
   // Settings registers
@@ -352,9 +487,15 @@ module fr_regs
       .rst_n              (rst_n),
       .write_enable       (write_enable),
       .write_value        (write_value),
+      .write_bytes        (|apb_req.pstrb),
       .apply              (apply),
       .prbs_reseed_request(prbs_reseed_request),
+      .hist_clear_request (hist_clear_request),
+      .adapt_update       (adapt_update),
+      .adapt_mask         (adapt_mask),
+      .adapt_value        (adapt_value),
       .shadow             (shadow),
+      .shadow_level       (shadow_level),
       .cfg                (cfg),
       .dp_reset           (dp_reset),
       .cmd                (cmd)
@@ -386,9 +527,13 @@ module fr_regs
   // Response
   // --------------------------------------------------------------------------
   always_comb begin
-    apb_rsp         = '0;
-    apb_rsp.prdata  = (read_access && mapped) ? read_value : '0;
-    apb_rsp.pready  = ready;
+    apb_rsp = '0;
+    if (read_access && hist_waiting) begin
+      apb_rsp.prdata = hist_data.data;
+    end else if (read_access && mapped) begin
+      apb_rsp.prdata = read_value;
+    end
+    apb_rsp.pready  = ready && !hist_request;
     apb_rsp.pslverr = access && error;
   end
 
@@ -418,19 +563,36 @@ module fr_regs
       {apb_rsp.pready, apb_rsp.pslverr}
   ));
 
-  // Reads and rejected writes change nothing
+  // Reads and rejected writes change nothing but what the adaptation moves
   a_read_keeps_state :
-  assert property (@(posedge clk) disable iff (!rst_n) read_access |=> $stable(
-      {shadow, cfg, dp_reset}
-  ) && !cmd.prbs_reseed);
+  assert property (@(posedge clk) disable iff (!rst_n) read_access && adapt_mask == '0 |=> $stable(
+      {shadow, shadow_level, cfg, dp_reset}
+  ) && !cmd.prbs_reseed && !cmd.hist_clear);
 
   a_error_keeps_state :
-  assert property (@(posedge clk) disable iff (!rst_n) access && error |=> $stable(
-      {shadow, cfg, dp_reset}
-  ) && !cmd.prbs_reseed);
+  assert property (@(posedge clk) disable iff (!rst_n) access && error && adapt_mask == '0 |=>
+      $stable(
+      {shadow, shadow_level, cfg, dp_reset}
+  ) && !cmd.prbs_reseed && !cmd.hist_clear);
 
   a_error_no_command :
-  assert property (@(posedge clk) access && error |-> !apply && !snapshot && !clear);
+  assert property (@(posedge clk) access && error |-> !apply && !snapshot && !clear &&
+      !hist_clear_request && !dp_reset_landing);
+
+  // Bin reads
+  a_hist_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_request |=> !hist_request &&
+      apb_rsp.pready);
+
+  a_hist_response :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_waiting |-> hist_data.valid);
+
+  a_hist_refused_in_first_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) access && hist_hit && !hist_request &&
+      !hist_waiting |-> apb_rsp.pslverr);
+
+  a_ctrl_write_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_write == (write && address == CTRL_OFFSET));
 `endif
 
 endmodule

@@ -11,9 +11,15 @@ module fr_regs_file
     input  logic           rst_n,
     input  fr_regs_write_t write_enable,
     input  word_t          write_value,
+    input  logic           write_bytes,
     input  logic           apply,
     input  logic           prbs_reseed_request,
+    input  logic           hist_clear_request,
+    input  logic           adapt_update,
+    input  fr_adapt_en_t   adapt_mask,
+    input  fr_adapt_set_t  adapt_value,
     output fr_dp_cfg_t     shadow,
+    output level_set_t     shadow_level,
     output fr_cfg_t        cfg,
     output logic           dp_reset,
     output fr_cmd_t        cmd
@@ -22,25 +28,31 @@ module fr_regs_file
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  fr_dp_cfg_t                     active;
-  logic                           dp_reset_bit;
-  logic       [      ALIGN_W-1:0] align;
-  logic       [       CODE_W-1:0] manual_code;
-  logic       [WORD_ERRORS_W-1:0] prbs_word_errors;
-  logic       [  BAD_WORDS_W-1:0] prbs_bad_words;
-  logic                           prbs_reseed_pulse;
+  fr_dp_cfg_t                           active;
+  logic                                 dp_reset_bit;
+  logic             [      ALIGN_W-1:0] align;
+  logic             [       CODE_W-1:0] manual_code;
+  logic             [WORD_ERRORS_W-1:0] prbs_word_errors;
+  logic             [  BAD_WORDS_W-1:0] prbs_bad_words;
+  logic                                 prbs_reseed_pulse;
+  level_set_t                           active_level;
+  fr_regs_written_t                     written;
+  fr_adapt_en_t                         adapt_en;
+  fr_adapt_step_t                       adapt_step;
+  logic                                 hist_run;
+  logic                                 hist_clear_pulse;
 
-  logic                           cdr_loop;
-  logic       [      SHIFT_W-1:0] cdr_kp;
-  logic       [      SHIFT_W-1:0] cdr_ki;
-  logic       [      SHIFT_W-1:0] cdr_kp_acq;
-  logic       [      SHIFT_W-1:0] cdr_ki_acq;
-  logic       [    FD_STEP_W-1:0] cdr_fd_step;
-  logic       [   OPEN_MIN_W-1:0] cdr_open_min;
-  logic       [ LOCK_WORDS_W-1:0] cdr_lock_words;
-  logic       [CLOSE_WORDS_W-1:0] cdr_close_words;
-  logic       [ ACQ_CLOCKS_W-1:0] cdr_acq_clocks;
-  logic       [    AFE_LAT_W-1:0] afe_latency;
+  logic                                 cdr_loop;
+  logic             [      SHIFT_W-1:0] cdr_kp;
+  logic             [      SHIFT_W-1:0] cdr_ki;
+  logic             [      SHIFT_W-1:0] cdr_kp_acq;
+  logic             [      SHIFT_W-1:0] cdr_ki_acq;
+  logic             [    FD_STEP_W-1:0] cdr_fd_step;
+  logic             [   OPEN_MIN_W-1:0] cdr_open_min;
+  logic             [ LOCK_WORDS_W-1:0] cdr_lock_words;
+  logic             [CLOSE_WORDS_W-1:0] cdr_close_words;
+  logic             [ ACQ_CLOCKS_W-1:0] cdr_acq_clocks;
+  logic             [    AFE_LAT_W-1:0] afe_latency;
 
   // --------------------------------------------------------------------------
   // Plain registers
@@ -72,6 +84,32 @@ module fr_regs_file
       end
 
       prbs_reseed_pulse <= prbs_reseed_request;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Adaptation and histogram settings
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_en         <= adapt_en_of(ADAPT_CTRL_RESET);
+      adapt_step       <= adapt_step_of(ADAPT_STEP_RESET);
+      hist_run         <= HIST_CTRL_RESET[HIST_RUN_BIT];
+      hist_clear_pulse <= 1'b0;
+    end else begin
+      if (write_enable.adapt_ctrl) begin
+        adapt_en <= adapt_en_of(write_value);
+      end
+
+      if (write_enable.adapt_step) begin
+        adapt_step <= adapt_step_of(write_value);
+      end
+
+      if (write_enable.hist_ctrl) begin
+        hist_run <= write_value[HIST_RUN_BIT];
+      end
+
+      hist_clear_pulse <= hist_clear_request;
     end
   end
 
@@ -125,8 +163,13 @@ module fr_regs_file
   // --------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow <= DP_CFG_RESET;
+      shadow       <= DP_CFG_RESET;
+      shadow_level <= LEVEL_RESET;
     end else begin
+      if (write_enable.level) begin
+        shadow_level <= write_value;
+      end
+
       if (write_enable.mode) begin
         shadow.mode.nrz     <= write_value[MODE_NRZ_BIT];
         shadow.mode.mlse    <= write_value[MODE_MLSE_BIT];
@@ -182,13 +225,102 @@ module fr_regs_file
   end
 
   // --------------------------------------------------------------------------
-  // Active set
+  // Written flags
   // --------------------------------------------------------------------------
+  // A write with no byte strobe changes nothing and leaves its flag alone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active <= DP_CFG_RESET;
+      written <= '0;
     end else if (apply) begin
-      active <= shadow;
+      written <= '0;
+    end else if (write_bytes) begin
+      written <= written | shadow_writes(write_enable);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Active set
+  // --------------------------------------------------------------------------
+  // APPLY copies a written register only where its adaptation is off, and an
+  // update takes the fields in its mask. The two never meet on one field,
+  // because the mask holds enabled fields only. The mask is the late signal,
+  // so it is applied last.
+  fr_dp_cfg_t active_next;
+  level_set_t active_level_next;
+
+  always_comb begin
+    active_next       = active;
+    active_level_next = active_level;
+
+    if (apply) begin
+      if (written.mode) begin
+        active_next.mode = shadow.mode;
+      end
+      if (written.order) begin
+        active_next.order = shadow.order;
+      end
+      for (int g = 0; g < GROUPS; g++) begin
+        if (written.trim[g]) begin
+          active_next.trim_offset[g] = shadow.trim_offset[g];
+          active_next.trim_gain[g]   = shadow.trim_gain[g];
+        end
+      end
+      if (written.ffe_ctrl) begin
+        active_next.ffe_shift  = shadow.ffe_shift;
+        active_next.ffe_cursor = shadow.ffe_cursor;
+      end
+      for (int k = 0; k < FFE_TAPS_PER_WORD; k++) begin
+        if (written.ffe_tap_lo && !adapt_en.tap[k]) begin
+          active_next.ffe_tap[k] = shadow.ffe_tap[k];
+        end
+        if (written.ffe_tap_hi && !adapt_en.tap[k+FFE_TAPS_PER_WORD]) begin
+          active_next.ffe_tap[k+FFE_TAPS_PER_WORD] = shadow.ffe_tap[k+FFE_TAPS_PER_WORD];
+        end
+      end
+      if (written.dfe && !adapt_en.h1) begin
+        active_next.dfe_h1 = shadow.dfe_h1;
+      end
+      if (written.mlse && !adapt_en.a) begin
+        active_next.mlse_a = shadow.mlse_a;
+      end
+      if (written.thresh && !adapt_en.level) begin
+        active_next.thresh = shadow.thresh;
+      end
+      if (written.level && !adapt_en.level) begin
+        active_level_next = shadow_level;
+      end
+      if (written.agc && !adapt_en.agc) begin
+        active_next.agc_gain = shadow.agc_gain;
+      end
+    end
+
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      if (adapt_mask.tap[k]) begin
+        active_next.ffe_tap[k] = adapt_value.ffe_tap[k];
+      end
+    end
+    if (adapt_mask.h1) begin
+      active_next.dfe_h1 = adapt_value.dfe_h1;
+    end
+    if (adapt_mask.a) begin
+      active_next.mlse_a = adapt_value.mlse_a;
+    end
+    if (adapt_mask.level) begin
+      active_next.thresh = adapt_value.thresh;
+      active_level_next  = adapt_value.level;
+    end
+    if (adapt_mask.agc) begin
+      active_next.agc_gain = adapt_value.agc_gain;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active       <= DP_CFG_RESET;
+      active_level <= LEVEL_RESET;
+    end else begin
+      active       <= active_next;
+      active_level <= active_level_next;
     end
   end
 
@@ -214,44 +346,78 @@ module fr_regs_file
     cfg.cdr_acq_clocks   = cdr_acq_clocks;
     cfg.afe_latency      = afe_latency;
 
-    // The level estimates, the adaptation settings and the histogram run bit
-    // stay at their reset values, because the units that read them are not
-    // built and their registers are unmapped.
-    for (int j = 0; j < LEVELS; j++) begin
-      cfg.level[j] = LEVEL_RESET[SAMPLE_W*j+:SAMPLE_W];
-    end
-    cfg.adapt_en.tap     = ADAPT_CTRL_RESET[ADAPT_TAP_EN_LSB+:FFE_TAPS];
-    cfg.adapt_en.h1      = ADAPT_CTRL_RESET[ADAPT_H1_EN_BIT];
-    cfg.adapt_en.a       = ADAPT_CTRL_RESET[ADAPT_A_EN_BIT];
-    cfg.adapt_en.level   = ADAPT_CTRL_RESET[ADAPT_LEVEL_EN_BIT];
-    cfg.adapt_en.agc     = ADAPT_CTRL_RESET[ADAPT_AGC_EN_BIT];
-    cfg.adapt_step.tap   = ADAPT_STEP_RESET[ADAPT_TAP_STEP_LSB+:STEP_W];
-    cfg.adapt_step.h1    = ADAPT_STEP_RESET[ADAPT_H1_STEP_LSB+:STEP_W];
-    cfg.adapt_step.a     = ADAPT_STEP_RESET[ADAPT_A_STEP_LSB+:STEP_W];
-    cfg.adapt_step.level = ADAPT_STEP_RESET[ADAPT_LEVEL_STEP_LSB+:STEP_W];
-    cfg.adapt_step.agc   = ADAPT_STEP_RESET[ADAPT_AGC_STEP_LSB+:STEP_W];
-    cfg.hist_run         = HIST_CTRL_RESET[HIST_RUN_BIT];
+    cfg.level            = active_level;
+    cfg.adapt_en         = adapt_en;
+    cfg.adapt_step       = adapt_step;
+    cfg.hist_run         = hist_run;
   end
 
   assign dp_reset = dp_reset_bit;
 
-  // No histogram clear is ever requested while HIST_CTRL is unmapped
   always_comb begin
     cmd             = '0;
     cmd.prbs_reseed = prbs_reseed_pulse;
-    cmd.hist_clear  = 1'b0;
+    cmd.hist_clear  = hist_clear_pulse;
   end
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Active set moves only with APPLY
-  a_apply_loads_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) apply |=> active == $past(shadow));
-
+  // Active set moves only with APPLY or an update
   a_active_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !apply |=> $stable(active));
+  assert property (@(posedge clk) disable iff (!rst_n) !apply && adapt_mask == '0 |=> $stable(
+      {active, active_level}
+  ));
+
+  a_mask_with_update :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_mask != '0 |-> adapt_update);
+
+  a_mask_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (adapt_mask & ~adapt_en) == '0);
+
+  // APPLY copies written registers of fields that do not adapt
+  a_apply_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) apply && written.mode |=> active.mode == $past(
+      shadow.mode
+  ));
+
+  a_apply_dfe :
+  assert property (@(posedge clk) disable iff (!rst_n) apply && written.dfe && !adapt_en.h1 |=>
+      active.dfe_h1 == $past(
+      shadow.dfe_h1
+  ));
+
+  a_apply_level :
+  assert property (@(posedge clk) disable iff (!rst_n) apply && written.level && !adapt_en.level
+      |=> active_level == $past(
+      shadow_level
+  ));
+
+  // APPLY leaves adapted and unwritten fields alone
+  a_apply_keeps_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) apply && adapt_mask == '0 && adapt_en.agc |=>
+      $stable(
+      active.agc_gain
+  ));
+
+  a_apply_keeps_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) apply && !written.thresh && adapt_mask == '0
+      |=> $stable(
+      active.thresh
+  ));
+
+  a_apply_clears_written :
+  assert property (@(posedge clk) disable iff (!rst_n) apply |=> written == '0);
+
+  // Clear pulse is high for the one clock after its write
+  a_hist_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_clear_request |=> cmd.hist_clear);
+
+  a_hist_clear_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.hist_clear |-> $past(
+      hist_clear_request
+  ));
 
   // Reseed pulse is high for the one clock after its write
   a_reseed_pulse :

@@ -9,6 +9,7 @@ package fr_regs_pkg;
   typedef logic [APB_DATA_W-1:0] word_t;
   typedef logic [APB_ADDR_W-1:0] address_t;
   typedef logic [APB_DATA_W/8-1:0] strobe_t;
+  typedef logic [LEVELS-1:0][SAMPLE_W-1:0] level_set_t;
 
   // --------------------------------------------------------------------------
   // Register map
@@ -183,7 +184,27 @@ package fr_regs_pkg;
     logic              cdr_lock;
     logic              cdr_acq;
     logic              afe_latency;
+    logic              level;
+    logic              adapt_ctrl;
+    logic              adapt_step;
+    logic              hist_ctrl;
   } fr_regs_write_t;
+
+  // One flag for each shadowed register, set by a write with any byte strobe
+  // and cleared by APPLY
+  typedef struct packed {
+    logic              mode;
+    logic              order;
+    logic              agc;
+    logic [GROUPS-1:0] trim;
+    logic              ffe_tap_lo;
+    logic              ffe_tap_hi;
+    logic              ffe_ctrl;
+    logic              dfe;
+    logic              thresh;
+    logic              mlse;
+    logic              level;
+  } fr_regs_written_t;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -220,6 +241,68 @@ package fr_regs_pkg;
     end
     return value;
   endfunction
+
+  // Each helper reads only the fields that it maps
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fr_regs_written_t shadow_writes(input fr_regs_write_t write_enable);
+    fr_regs_written_t marks;
+    marks.mode       = write_enable.mode;
+    marks.order      = write_enable.order;
+    marks.agc        = write_enable.agc;
+    marks.trim       = write_enable.trim;
+    marks.ffe_tap_lo = write_enable.ffe_tap_lo;
+    marks.ffe_tap_hi = write_enable.ffe_tap_hi;
+    marks.ffe_ctrl   = write_enable.ffe_ctrl;
+    marks.dfe        = write_enable.dfe;
+    marks.thresh     = write_enable.thresh;
+    marks.mlse       = write_enable.mlse;
+    marks.level      = write_enable.level;
+    return marks;
+  endfunction
+
+  // ADAPT_CTRL and ADAPT_STEP fields to and from the register words
+  function automatic fr_adapt_en_t adapt_en_of(input word_t value);
+    fr_adapt_en_t enable;
+    enable.tap   = value[ADAPT_TAP_EN_LSB+:FFE_TAPS];
+    enable.h1    = value[ADAPT_H1_EN_BIT];
+    enable.a     = value[ADAPT_A_EN_BIT];
+    enable.level = value[ADAPT_LEVEL_EN_BIT];
+    enable.agc   = value[ADAPT_AGC_EN_BIT];
+    return enable;
+  endfunction
+
+  function automatic word_t adapt_ctrl_word(input fr_adapt_en_t enable);
+    word_t value;
+    value                             = '0;
+    value[ADAPT_TAP_EN_LSB+:FFE_TAPS] = enable.tap;
+    value[ADAPT_H1_EN_BIT]            = enable.h1;
+    value[ADAPT_A_EN_BIT]             = enable.a;
+    value[ADAPT_LEVEL_EN_BIT]         = enable.level;
+    value[ADAPT_AGC_EN_BIT]           = enable.agc;
+    return value;
+  endfunction
+
+  function automatic fr_adapt_step_t adapt_step_of(input word_t value);
+    fr_adapt_step_t step;
+    step.tap   = value[ADAPT_TAP_STEP_LSB+:STEP_W];
+    step.h1    = value[ADAPT_H1_STEP_LSB+:STEP_W];
+    step.a     = value[ADAPT_A_STEP_LSB+:STEP_W];
+    step.level = value[ADAPT_LEVEL_STEP_LSB+:STEP_W];
+    step.agc   = value[ADAPT_AGC_STEP_LSB+:STEP_W];
+    return step;
+  endfunction
+
+  function automatic word_t adapt_step_word(input fr_adapt_step_t step);
+    word_t value;
+    value                               = '0;
+    value[ADAPT_TAP_STEP_LSB+:STEP_W]   = step.tap;
+    value[ADAPT_H1_STEP_LSB+:STEP_W]    = step.h1;
+    value[ADAPT_A_STEP_LSB+:STEP_W]     = step.a;
+    value[ADAPT_LEVEL_STEP_LSB+:STEP_W] = step.level;
+    value[ADAPT_AGC_STEP_LSB+:STEP_W]   = step.agc;
+    return value;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic fr_dp_cfg_t dp_reset_value();
     fr_dp_cfg_t value;

@@ -52,24 +52,35 @@ module fr_top
   fr_cmd_t       cmd;
   fr_status_t    status;
   fr_count_inc_t count_inc;
+  logic          dp_reset_landing;
 
-  // No histogram is built yet to take its clear command
-  logic          unused_hist_clear;
-  assign unused_hist_clear = cmd.hist_clear;
+  logic          adapt_update;
+  fr_adapt_en_t  adapt_mask;
+  fr_adapt_set_t adapt_value;
+  fr_hist_read_t hist_read;
+  fr_hist_data_t hist_data;
 
   fr_regs #(
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .req_t      (req_t),
+      .rsp_t      (rsp_t),
+      .hist_read_t(fr_hist_read_t),
+      .hist_data_t(fr_hist_data_t)
   ) u_regs (
-      .clk      (clk),
-      .rst_n    (sys_rst_n),
-      .apb_req  (apb_req),
-      .apb_rsp  (apb_rsp),
-      .cfg      (cfg),
-      .dp_reset (dp_reset_request),
-      .cmd      (cmd),
-      .status   (status),
-      .count_inc(count_inc)
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .apb_req         (apb_req),
+      .apb_rsp         (apb_rsp),
+      .cfg             (cfg),
+      .dp_reset        (dp_reset_request),
+      .dp_reset_landing(dp_reset_landing),
+      .cmd             (cmd),
+      .status          (status),
+      .count_inc       (count_inc),
+      .adapt_update    (adapt_update),
+      .adapt_mask      (adapt_mask),
+      .adapt_value     (adapt_value),
+      .hist_read       (hist_read),
+      .hist_data       (hist_data)
   );
 
   // --------------------------------------------------------------------------
@@ -266,6 +277,64 @@ module fr_top
   );
 
   // --------------------------------------------------------------------------
+  // Adaptation
+  // --------------------------------------------------------------------------
+  fr_adapt_set_t adapt_live;
+
+  always_comb begin
+    adapt_live          = '0;
+    adapt_live.ffe_tap  = cfg.dp.ffe_tap;
+    adapt_live.dfe_h1   = cfg.dp.dfe_h1;
+    adapt_live.mlse_a   = cfg.dp.mlse_a;
+    adapt_live.thresh   = cfg.dp.thresh;
+    adapt_live.level    = cfg.level;
+    adapt_live.agc_gain = cfg.dp.agc_gain;
+  end
+
+  fr_adapt u_adapt (
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .dp_rst_n        (dp_rst_n),
+      .cfg             (cfg),
+      .live            (adapt_live),
+      .dp_reset_landing(dp_reset_landing),
+      .in_sample_valid (aligned_valid),
+      .in_sample       (aligned_data),
+      .in_ffe_valid    (ffe_valid),
+      .in_ffe          (ffe_data),
+      .in_dfe_valid    (dfe_valid),
+      .in_decision     (dfe_decision),
+      .in_z            (dfe_z),
+      .in_err          (dfe_err),
+      .in_cfg          (dfe_cfg),
+      .out_update      (adapt_update),
+      .out_mask        (adapt_mask),
+      .out_value       (adapt_value)
+  );
+
+  // --------------------------------------------------------------------------
+  // Eye histogram
+  // --------------------------------------------------------------------------
+  logic hist_busy;
+
+  fr_hist #(
+      .read_t(fr_hist_read_t),
+      .data_t(fr_hist_data_t)
+  ) u_hist (
+      .clk          (clk),
+      .rst_n        (sys_rst_n),
+      .dp_rst_n     (dp_rst_n),
+      .in_valid     (dfe_valid),
+      .in_decision  (dfe_decision),
+      .in_z         (dfe_z),
+      .run          (cfg.hist_run),
+      .clear        (cmd.hist_clear),
+      .read_request (hist_read),
+      .read_response(hist_data),
+      .busy         (hist_busy)
+  );
+
+  // --------------------------------------------------------------------------
   // Counter alignment
   // --------------------------------------------------------------------------
   // Every increment reaches the counters in the cycle before edge r+4, where r
@@ -346,7 +415,7 @@ module fr_top
     status.cdr_locked  = cdr_locked;
     status.cdr_phase   = cdr_phase;
     status.cdr_freq    = cdr_freq;
-    status.hist_busy   = 1'b0;
+    status.hist_busy   = hist_busy;
   end
 
   // --------------------------------------------------------------------------

@@ -34,10 +34,13 @@ rtl/fr_cdr_tracker.sv
 rtl/fr_detect.sv
 rtl/fr_decode.sv
 
-// Monitor and clock recovery
+// Monitor, clock recovery and adaptation
 rtl/fr_prbs_sum.sv
 rtl/fr_prbs_check.sv
 rtl/fr_cdr.sv
+rtl/fr_adapt.sv
+rtl/fr_ram_1r1w.sv
+rtl/fr_hist.sv
 
 // Top level
 rtl/fr_top.sv
