@@ -18,6 +18,9 @@ set units {
   u_decode     fr_decode
   u_prbs_check fr_prbs_check
   u_cdr        fr_cdr
+  u_mlse       fr_mlse
+  u_adapt      fr_adapt
+  u_hist       fr_hist
 }
 
 # ----------------------------------------------------------------------------

@@ -13,8 +13,10 @@ CI_PROGRAMS   := gatesyn poppy
 # The chip rules refuse undriven and multiply driven nets and combinational
 # loops, and --no-latches adds latches. Without both, lint passes them.
 # --portable also checks logic that no output depends on, which lint would
-# otherwise drop before the check.
-ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --portable -f $(1)
+# otherwise drop before the check. The macro models are read as trusted files,
+# which the check leaves alone.
+ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --portable \
+       $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
 # ----------------------------------------------------------------------------
 # Synthesis
