@@ -212,7 +212,9 @@ module fr_tb;
       env.fail($sformatf(
                "edge %0d: pi_code expected %0d, seen %0d", env.edge_count, expected_code, pi_code));
     end
-    if (apb_rsp.pready !== 1'(expected_ready)) begin
+    // In an access phase pready follows the bus, which still shows the
+    // transfer just landed, so it is checked before each edge instead
+    if (!(apb_req.psel && apb_req.penable) && apb_rsp.pready !== 1'(expected_ready)) begin
       env.fail(
           $sformatf(
           "edge %0d: pready expected %0d, seen %b", env.edge_count, expected_ready, apb_rsp.pready

@@ -33,7 +33,6 @@ typedef struct {
 class fr_tb_adapt_tests extends fr_tb_mode_tests;
 
   // verilog_format: off
-  int    live_reads;
   int    frozen_tap;
   int    frozen_value;
   int    group_z     [GROUPS];
@@ -41,7 +40,6 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
 
   function new(string test_name, int unsigned seed, string cases_dir);
     super.new(test_name, seed, cases_dir);
-    live_reads   = 0;
     frozen_tap   = -1;
     frozen_value = 0;
   endfunction
@@ -78,7 +76,6 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     decode_live(live);
     live.first_edge = items[0].edge_landed;
     live.last_edge  = items[6].edge_landed;
-    live_reads++;
     require(live.words[2][31:8] == 0 && live.words[3][31:8] == 0 && live.words[4][31:24] == 0 &&
                 live.words[6][31:8] == 0, $sformatf(
             "edge %0d: reserved LIVE_ bits set", live.last_edge));
@@ -184,7 +181,8 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     return level_word(-61, -31, 17, 85);
   endfunction
 
-  task start_adapt_link(fr_tb_config config_set, data_t levels, bit loop);
+  task start_adapt_link(fr_tb_config config_set, data_t levels, bit loop,
+                        data_t vote = cdr_fd_reset());
     reset_block(rng.range(2, 6));
     load_config(config_set, 1'b0);
     write(FR_LEVEL, levels, 4'hF, 0);
@@ -192,11 +190,14 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     write(FR_ALIGN, rng.range(0, SYMBOLS - 1), 4'hF, 0);
     set_dp_reset(1'b0);
     cycles(10);
-    set_manual_code(32);
-    cycles(2);
-    set_manual_code(64);
-    cycles(10);
-    if (loop) set_loop(1'b1);
+    if (loop) begin
+      set_manual_code(32);
+      cycles(2);
+      set_manual_code(64);
+      cycles(10);
+      if (vote != cdr_fd_reset()) write(FR_CDR_FD, vote, 4'hF, 0);
+      set_loop(1'b1);
+    end
   endtask
 
   task test_adapt_converge(bit nrz, bit mlse);
@@ -207,7 +208,12 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     int          ideal_h1;
     int          lock_edge;
     config_set = mistuned_config(nrz, mlse);
-    start_adapt_link(config_set, mistuned_levels(nrz), 1'b1);
+
+    // The rotation vote is turned off, because it reads the eye opening,
+    // which the mistuned start keeps closed, and the channel has no ppm
+    // offset. With the vote on, PAM4 on 1 + 0.6D rotated the phase through
+    // dozens of slips while the set converged.
+    start_adapt_link(config_set, mistuned_levels(nrz), 1'b1, cdr_fd_reset() & 32'hFFFF_0000);
     cycles(1500);
     lock_edge = edge_count;
     read_live_set(start_set);
@@ -417,6 +423,7 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     end
     run_reading(200);
     drain();
+    check_accounting(1'b0);
     pass(400);
   endtask
 
@@ -863,8 +870,8 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
         wrong++;
       end
     end
-    $display("tb: %s: %0d samples in the counts_read, %0d expected", what, total, words.size());
-    require(wrong == 0, $sformatf("%s: %0d counts_read differ from the constant samples", what, wrong));
+    $display("tb: %s: %0d samples in the bins, %0d expected", what, total, words.size());
+    require(wrong == 0, $sformatf("%s: %0d bins differ from the constant samples", what, wrong));
     require(total == words.size(), $sformatf("%s: %0d samples, expected %0d", what, total, words.size
             ()));
   endtask
@@ -979,7 +986,7 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     write(FR_HIST_CTRL, 0, 4'hF, 0);
     read_bins(counts_read, total);
     counted_words(words);
-    $display("tb: random histogram: %0d samples in the counts_read, %0d words counted", total, words.size());
+    $display("tb: random histogram: %0d samples in the bins, %0d words counted", total, words.size());
     require(total == words.size(), $sformatf("histogram holds %0d samples, %0d words entered", total,
             words.size()));
     drain();
@@ -1052,8 +1059,16 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
   // ==========================================================================
   function void setup();
     case (test_name)
-      "tb_adapt_pam4", "tb_adapt_nrz": start("tb_adapt.scn");
-      "tb_adapt_pam4_mlse", "tb_adapt_nrz_mlse": start("tb_adapt_mlse.scn");
+      // The loop takes over at u = 64, half a UI on, where these channels
+      // then sample at their true phase
+      "tb_adapt_pam4", "tb_adapt_nrz": begin
+        start("tb_adapt.scn");
+        model_set("delay", 0.5);
+      end
+      "tb_adapt_pam4_mlse", "tb_adapt_nrz_mlse": begin
+        start("tb_adapt_mlse.scn");
+        model_set("delay", 0.5);
+      end
       "tb_adapt_nrz_threshold", "tb_hist_eye": start("tb_clean.scn");
       "tb_adapt_dp_reset", "tb_adapt_rst_n", "tb_adapt_disable", "tb_adapt_apply":
       start("tb_adapt.scn");
