@@ -31,17 +31,46 @@ module fr_counters
   // --------------------------------------------------------------------------
   // Saturating adds
   // --------------------------------------------------------------------------
-  // The carry out of the add is the overflow flag, so saturation costs one
-  // select after the adder and no compare.
+  // The sums are built as a parallel prefix, because synthesis made a ripple
+  // carry chain of the 48-bit count that missed the clock. The carry out of
+  // the add is the overflow flag, so saturation costs one select after the
+  // adder and no compare.
+  localparam int SUM_W = BITS_COUNT_W + 1;
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic sum_t prefix_sum(input sum_t first, input sum_t second);
+    sum_t half_sum;
+    sum_t generate_bits;
+    sum_t propagate_bits;
+    half_sum       = first ^ second;
+    generate_bits  = first & second;
+    propagate_bits = half_sum;
+    for (int distance = 1; distance < SUM_W; distance *= 2) begin
+      sum_t generate_next;
+      sum_t propagate_next;
+      generate_next  = generate_bits;
+      propagate_next = propagate_bits;
+      for (int bit_index = distance; bit_index < SUM_W; bit_index++) begin
+        generate_next[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-distance]);
+        propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-distance];
+      end
+      generate_bits  = generate_next;
+      propagate_bits = propagate_next;
+    end
+    prefix_sum = half_sum ^ (generate_bits << 1);
+  endfunction
+
   function automatic count_t add_count(input count_t value, input increment_t increment);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, value} + (COUNT_W + 1)'(increment);
+    sum_t sum;
+    sum = prefix_sum(SUM_W'(value), SUM_W'(increment));
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
   function automatic bits_count_t add_bits(input bits_count_t value, input increment_t increment);
-    logic [BITS_COUNT_W:0] sum;
-    sum = {1'b0, value} + (BITS_COUNT_W + 1)'(increment);
+    sum_t sum;
+    sum = prefix_sum(SUM_W'(value), SUM_W'(increment));
     return sum[BITS_COUNT_W] ? '1 : sum[BITS_COUNT_W-1:0];
   endfunction
 
