@@ -99,11 +99,22 @@ report_checks -path_count 20 > $out_dir/paths.txt
 # Each register endpoint counts for the unit that holds it. Registers of the
 # top level and the output ports count as the top level.
 set worst_of [dict create]
+set worst_pin_of [dict create]
 foreach pin [all_registers -data_pins] {
-  set owner [lindex [split [get_full_name $pin] /] 0]
+  set name [get_full_name $pin]
+  set owner [lindex [split $name /] 0]
   set slack [get_property $pin slack_max]
   if {![dict exists $worst_of $owner] || $slack < [dict get $worst_of $owner]} {
     dict set worst_of $owner $slack
+    dict set worst_pin_of $owner $name
+  }
+}
+
+# Worst path into each unit
+close [open $out_dir/unit_paths.txt w]
+foreach {instance module} $units {
+  if {[dict exists $worst_pin_of $instance]} {
+    report_checks -to [get_pins [dict get $worst_pin_of $instance]] >> $out_dir/unit_paths.txt
   }
 }
 foreach port [all_outputs] {
