@@ -436,8 +436,8 @@ module fr_regs
   logic           clear;
 
   // CTRL is always writable, so its enable skips the error checks and the
-  // read mux. It starts the path through the adaptation mask into the active
-  // set, which is the longest one of the register file.
+  // read mux. That keeps APPLY and the DP_RESET landing short on their way
+  // through the adaptation mask into the active set.
   assign ctrl_write = access && apb_req.pwrite && (address == CTRL_OFFSET);
 
   always_comb begin
