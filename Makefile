@@ -20,13 +20,18 @@ RTL_LIST   = rtl/$(TOP)_$(1).f
 LINT_WAIVE := rtl/fr_lint.vlt
 SDC        := syn/$(TOP).sdc
 
-# ASAP7 RVT cells at the slow corner
+# Simulation models of the PDK macros. Lint and the testbenches read them, and
+# synthesis takes the macros from their Liberty files instead.
+MACRO_MODELS := dv/macro/fakeregfile_128x64.v
+
+# ASAP7 RVT cells and the histogram's register file macro at the slow corner
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBERTY := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                 $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                 $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                 $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/fakeregfile_128x64.lib
 
 include tools/tools.mk
 
@@ -42,9 +47,9 @@ lint:
 	for size in $(SIZES); do \
 	  echo "lint $$size: verilator"; \
 	  $(VERILATOR) --quiet --lint-only -Wall --top-module $(TOP) $(LINT_WAIVE) \
-	    -f $(call RTL_LIST,$$size); \
+	    -f $(call RTL_LIST,$$size) $(MACRO_MODELS); \
 	  echo "lint $$size: slang"; \
-	  $(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$$size); \
+	  $(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$$size) $(MACRO_MODELS); \
 	done
 
 # ----------------------------------------------------------------------------
@@ -74,7 +79,8 @@ TB_LIST    := dv/tb/tb.f
 MODEL_C    := $(filter-out dv/model/fr_target_%.c,$(wildcard dv/model/*.c))
 MODEL_H    := $(wildcard dv/model/*.h include/*.h)
 C_INCLUDES := include dv/model
-TARGETS    := fr_target_selftest fr_target_loss fr_target_ser fr_target_lock fr_target_mlse
+TARGETS    := fr_target_selftest fr_target_loss fr_target_ser fr_target_lock fr_target_mlse \
+              fr_target_adapt
 
 # The model is C, and Verilator would compile it as C++, so it is built here
 # with gcc and linked into the testbench as a library.
@@ -93,7 +99,7 @@ $(MODEL_LIB): $(MODEL_OBJ)
 VERILATOR_TB = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                -Wno-fatal --x-assign unique --x-initial unique \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
-               $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) -f $(TB_LIST) \
+               $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
                $(abspath $(MODEL_LIB)) -LDFLAGS -lm
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
@@ -133,6 +139,27 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
                  $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+
+# Adaptation unit testbench, at the layout and product sizes
+ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
+ADAPT_UNIT_WAIVE := dv/unit/adapt/adapt_lint.vlt
+ADAPT_UNIT_DIR    = $(BUILD)/unit_adapt$(1)
+
+VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                  -Wno-fatal --x-assign unique --x-initial unique \
+                  +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
+                  -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
+                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST)
+
+# Histogram unit testbench, at the layout and product sizes
+HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
+HIST_UNIT_DIR   = $(BUILD)/unit_hist$(1)
+
+VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                 -Wno-fatal --x-assign unique --x-initial unique \
+                 +define+FR_SYMBOLS=$(1) --top-module tb_hist \
+                 -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
+                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST)
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
@@ -189,18 +216,24 @@ test-build:
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
 	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
-	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse; \
+	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
+	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt \
+	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
 	build unit_mlse16 $(call VERILATOR_MLSE,16) & \
 	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
+	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
+	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
+	build unit_hist16 $(call VERILATOR_HIST,16) & \
+	build unit_hist128 $(call VERILATOR_HIST,128) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE, slip stage and MLSE unit testbenches
+# DFE, slip stage, MLSE, adaptation and histogram unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@$(RECORD); \
@@ -215,6 +248,14 @@ test-unit:
 	for size in 16 128; do \
 	  for seed in 1 2; do \
 	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	  for seed in 1 2; do \
+	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	  done; \
+	  for seed in 1 2; do \
+	    record unit/hist$$size:$$seed "PASS tb_hist" $(call HIST_UNIT_DIR,$$size)/Vtb_hist \
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	  done; \
 	done
@@ -261,7 +302,7 @@ test-sim:
 	for word in $(TB_TESTS_SIM); do \
 	  name=$${word%%:*}; seed=$${word##*:}; \
 	  record sim/$$word "TEST PASSED $$name $$seed" \
-	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
+	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
 	done
 
 # A known failure matches the whole label or the part behind the folder.
@@ -317,14 +358,19 @@ formal:
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# The product size by default. SYNTH_SIZE=16 runs the layout size with the
+# same script and constraints.
+SYNTH_SIZE ?= 128
+SYNTH_DIR  := $(BUILD)/synth/$(SYNTH_SIZE)
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	@if ! $(call SYNTH,$(call RTL_LIST,128),$(SDC),$(BUILD)/synth) \
-	    > $(BUILD)/synth/synth.log 2>&1; then \
-	  tail -30 $(BUILD)/synth/synth.log; \
+	@mkdir -p $(SYNTH_DIR)
+	@if ! $(call SYNTH,$(call RTL_LIST,$(SYNTH_SIZE)),$(SDC),$(SYNTH_DIR)) \
+	    > $(SYNTH_DIR)/synth.log 2>&1; then \
+	  tail -30 $(SYNTH_DIR)/synth.log; \
 	  exit 1; \
 	fi; \
-	cat $(BUILD)/synth/report.txt
+	cat $(SYNTH_DIR)/report.txt
 
 # ----------------------------------------------------------------------------
 # Housekeeping
