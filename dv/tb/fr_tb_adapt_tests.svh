@@ -158,8 +158,10 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
   // The channel is a single main tap (or 1 + 0.6D for the MLSE) with a little
   // noise, so the converged set is known without the model: every adapted
   // tap 0, the AGC at unity, h1 and a at the post-cursor, the levels at their
-  // nominal values. The start is mistuned in every value. Tap p-1 is enabled
-  // but held by the closed loop, and tap p+1 is left to h1 and a.
+  // nominal values. The start is mistuned in every value but tap p-1, which is
+  // enabled and held at 0 by the closed loop. A frozen nonzero p-1 would move
+  // the lock point and with it the post-cursor that h1 converges to. Tap p+1
+  // is left to h1 and a.
   function fr_tb_config mistuned_config(bit nrz, bit mlse);
     fr_tb_config config_set;
     config_set        = new();
@@ -167,7 +169,7 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     config_set.nrz    = nrz;
     config_set.mlse   = mlse;
     config_set.cursor = ADAPT_CURSOR;
-    config_set.tap    = '{-3, 2, 64, 0, 3, -2, 2, -1};
+    config_set.tap    = '{-3, 0, 64, 0, 3, -2, 2, -1};
     config_set.shift  = 6;
     config_set.agc    = rng.chance(50) ? rng.range(140, 146) : rng.range(112, 116);
     config_set.h1     = mlse ? rng.range(58, 64) : rng.range(8, 12);
