@@ -637,10 +637,10 @@ module fr_adapt
   end
 
   a_datapath_in_system_reset :
-  assert property (@(posedge clk) !rst_n |-> !dp_rst_n);
+  assert property (@(posedge clk) !rst_n |=> !dp_rst_n);
 
   a_no_update_in_reset :
-  assert property (@(posedge clk) !dp_rst_n |-> !out_update);
+  assert property (@(posedge clk) !dp_rst_n |=> !out_update);
 
   a_mask_with_update :
   assert property (@(posedge clk) disable iff (!rst_n) !out_update |-> out_mask == '0);

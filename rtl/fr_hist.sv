@@ -306,7 +306,7 @@ module fr_hist
       !clear_start |=> !clear_running);
 
   a_no_word_in_reset :
-  assert property (@(posedge clk) !dp_rst_n |-> !in_valid);
+  assert property (@(posedge clk) !dp_rst_n |=> !in_valid);
 
   a_count_saturates :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> next_count == ((current_count

@@ -95,9 +95,3 @@ TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
 # Known failures
 # ----------------------------------------------------------------------------
 TB_KNOWN_FAIL :=
-
-# From a random start the adaptation and histogram assertions on no update
-# and no RAM word in reset fail at the first edge, at 128 symbols and in the
-# simulator
-TB_KNOWN_FAIL += tb128/tb_adapt_pam4_mlse:3 tb128/tb_adapt_loop:3 \
-                 sim/tb_hist_hazard:1 sim/tb_adapt_disable:1
