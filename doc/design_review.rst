@@ -67,21 +67,27 @@ whose test belongs to a function that is not in this release.
      - High
      - The detector uses ``z``, and the first pre-cursor tap is frozen while
        the loop is closed
-     - Not yet covered (adaptation). The detector on ``z`` is checked by
-       ``tb_lock_plus`` and ``tb_lock_minus``
+     - ``tb_adapt_loop`` (20,000 clocks at +-200 ppm with every adaptation on,
+       the phase targets and a drift bound on the mean phase, tap ``p-1``
+       frozen), and ``tb_lock_plus`` and ``tb_lock_minus`` for the detector
+       on ``z``
    * - 6
      - A histogram of raw ``y`` shows a closed eye on a clean link with
        ``h1`` = 0.5
      - Medium
      - The histogram bins ``z``
-     - Not yet covered (histogram)
+     - ``tb_hist_eye`` (noise-free run, every count inside its level's live
+       threshold interval) and ``fr_target_adapt`` in the model
    * - 7
      - Histogram read-modify-write with samples X, Y, X or X, X on one RAM
        word loses a count
      - Medium
      - Every read compares with every write in flight, youngest first, and a
        clear starts only with the pipeline empty
-     - Not yet covered (histogram)
+     - ``tb_hist_hazard`` and ``tb_hist_clear`` (X,X and X,Y,X on one word
+       and on the two bins of one word, clears during collection and while
+       busy), the histogram unit testbench (every spacing of repeats from 1
+       to 4 clocks, saturation)
    * - 8
      - Two add-compare-select steps do not fit one clock
      - High
@@ -129,7 +135,7 @@ whose test belongs to a function that is not in this release.
        is wrong
      - Medium
      - The NRZ threshold is the midpoint of the outer estimates
-     - Not yet covered (adaptation)
+     - ``tb_adapt_nrz_threshold`` and ``fr_target_adapt``
 
 2 Review of the clock recovery change
 =====================================
@@ -261,7 +267,9 @@ is kept below with what the design does about it and the test that shows it.
      - An APPLY copies a field only when its register was written since the
        previous APPLY and its adaptation is off, and never touches an enabled
        field (section 6.1)
-     - Adaptation tests against the model
+     - ``tb_adapt_apply`` (APPLY of other fields while values adapt or are
+       frozen, a register written on purpose while disabled), bit-exact
+       against the model
    * - S3
      - A reset that restarts the slip tracker from the code alone, while the
        AFE keeps an unwrapped phase above 127, misses the next forward slip

@@ -1127,12 +1127,3 @@ The latencies below are in rising edges of ``clk``.
        alignment buffer
      - 12
      -
-
-10 Not in this release
-======================
-
-The adaptation of section 6.10 and the eye histogram of section 6.11 are not
-wired into this release. Until they are, their registers (``LEVEL``,
-``ADAPT_CTRL``, ``ADAPT_STEP``, the ``LIVE_`` registers, ``HIST_CTRL``,
-``HIST_STATUS`` and the bins) answer ``pslverr`` like unmapped addresses, and
-the active set changes only by ``APPLY``, which then copies every field.
