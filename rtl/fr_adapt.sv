@@ -636,11 +636,13 @@ module fr_adapt
     else $error("fr_adapt needs a power-of-two word");
   end
 
+  // The reset checks start at the second edge, because the first one samples
+  // the state from before any reset reached the flops.
   a_datapath_in_system_reset :
-  assert property (@(posedge clk) !rst_n |=> !dp_rst_n);
+  assert property (@(posedge clk) 1'b1 |=> (!rst_n |-> !dp_rst_n));
 
   a_no_update_in_reset :
-  assert property (@(posedge clk) !dp_rst_n |=> !out_update);
+  assert property (@(posedge clk) 1'b1 |=> (!dp_rst_n |-> !out_update));
 
   a_mask_with_update :
   assert property (@(posedge clk) disable iff (!rst_n) !out_update |-> out_mask == '0);

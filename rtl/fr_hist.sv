@@ -305,8 +305,10 @@ module fr_hist
   assert property (@(posedge clk) disable iff (!rst_n) clear_running && clear_address == '1 &&
       !clear_start |=> !clear_running);
 
+  // Checked from the second edge, because the first one samples the state
+  // from before any reset reached the flops.
   a_no_word_in_reset :
-  assert property (@(posedge clk) !dp_rst_n |=> !in_valid);
+  assert property (@(posedge clk) 1'b1 |=> (!dp_rst_n |-> !in_valid));
 
   a_count_saturates :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> next_count == ((current_count
