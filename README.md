@@ -37,14 +37,15 @@ The features below are built and tested in this release.
 | Detector delay and select | The DFE decisions delayed by the MLSE's 52 valid words, so the word's own `MODE.MLSE` switches detectors on a word boundary with no symbol lost or repeated |
 | Decode | 1/(1+D) mod 4 precoding decode (mod 2 in NRZ) and Gray decode, each selectable |
 | Monitor | PRBS31 checker with self-seeding and reseed on bad words, saturating counters with an atomic snapshot |
-| Registers | APB4 with zero wait states, shadowed datapath settings moved by `CTRL.APPLY` onto one word boundary, datapath reset |
+| Registers | APB4 with zero wait states except histogram reads, shadowed datapath settings moved by `CTRL.APPLY` onto one word boundary (adapted fields excepted), datapath reset |
 | Ingress slip stage | A forward slip drops the duplicated sample and valid for one clock when the buffer runs short, a backward slip is counted |
 | Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, lock indicator, acquisition gear, manual mode with takeover, slip tracker with the two-UI window |
+| Adaptation | Sign-sign LMS on the seven non-cursor FFE taps (the first pre-cursor tap frozen while the loop is closed), `h1`, `a`, four level estimates that set the thresholds as midpoints, and the AGC gain, from one decimated sample a word at a rotating slot, 16-bit accumulators with programmable steps, the whole set landing at one edge, live values readable |
+| Eye histogram | 1,024 bins of 32 bits by decision and compensated sample, one sample a word, read-modify-write over three stages with a bypass against every write in flight, four 128 x 64 1R1W register-file macros behind the RAM wrapper, freeze, clear by an address walk, reads with one wait state |
 
 Every run-time mode (PAM4 or NRZ, slicer or MLSE, Gray, precoding) and every
 numeric setting moves from a shadow with `CTRL.APPLY` and travels with its
-word. The adaptation and the eye histogram are not built yet (see known
-issues). The ports, registers,
+word. The ports, registers,
 formats and latencies are specified in `doc/interface.rst`, and the review of
 the architecture is kept in `doc/design_review.rst`.
 
@@ -59,7 +60,7 @@ make lint test elab
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt` |
-| `test` | DFE, slip stage and MLSE unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator and a set in the simulator |
+| `test` | DFE, slip stage, MLSE, adaptation and histogram unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator and a set in the simulator |
 | `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `formal` | The DFE resolver and slip stage proofs at 4 symbols (outside CI) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report (outside CI) |
@@ -76,8 +77,10 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 142 runs at 16 symbols, 67 at 128 and 9 in the simulator, all passing | `make test` |
-| Unit testbenches (DFE, slip stage, MLSE at 16 and 128 symbols against the model's sliding-block Viterbi) | 9 runs, all passing | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 170 runs at 16 symbols, 69 at 128 and 11 in the simulator, all passing | `make test` |
+| Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation and histogram against references in their testbenches) | 17 runs, all passing | `make test` |
+| Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
+| Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal, zero PRBS errors after convergence, every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
 | Lock target in the RTL at 128 symbols, 8 seeds at +200 and at -200 ppm from a random phase | Within 1/16 UI from clock 557 to 740, largest error after clock 3,000 of 0.020 to 0.022 UI, RMS error 0.0078 to 0.0079 UI over clocks 4,000 to 12,000 (targets 3,000 clocks, 1/16 UI and 1/32 UI) | `make test` (`tb_lock_plus`, `tb_lock_minus`) |
 | Lock at AFE latencies of 1 and 8, 128 symbols, one seed each way | Within 1/16 UI from clock 553 to 721, largest error 0.021 UI, RMS 0.0078 to 0.0079 UI | `make test` (`tb_lock_plus_afe1`, `tb_lock_minus_afe8` and the other two) |
 | MLSE target, 8 seeds, 1 + 0.6D, SER 1e-4, fixed-point sliding-block MLSE against an unbounded double Viterbi | Loss -0.064 to 0.050 dB (target at most 0.5 dB) | `make test` (`fr_target_mlse`) |
@@ -106,17 +109,18 @@ missed target and every known weakness, one line each.
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Acquisition gear | Weakness | It made acquisition slower in the loop simulation, so `CDR_ACQ.CLOCKS` resets to 0 (off) |
-| Whole-block synthesis | Not run | `make synth` of this release with every unit in was not run. The per-unit figures in `doc/implementation.rst` come from runs without the MLSE, and the MLSE was synthesized alone |
 | MLSE layout-estimate margin | Weakness | The MLSE alone keeps 226 ps at its register endpoints but only 11 ps by the synthesis tool's layout estimate, on one add-compare-select step with heavily loaded select buffers |
 | MLSE unit testbench in the simulator | Failing test, outside `make test` | A short run matches every decision but exits 1 on the `a_shift` assertion of `fr_mlse_line`, which Verilator passes. The cause is not found. The top-level MLSE tests pass in the simulator |
 | MLSE spread bound | Weakness | The assertion of the 12288 bound is checked at every step, but no test drives the spread near it (largest seen 9,519 in the model's self-test, 5,001 in `tb_mlse_ties`) |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
 | Detector delay | Weakness | The 52 words of decisions are held in 14,000 flops that all change on every valid word. A RAM behind the wrapper would cost less power |
 | Slip proof | Weakness | The proof covers the alignment submodule, and the slip flags of `fr_ingress` are checked in simulation |
-| Sign-sign LMS adaptation | Not built | The AGC gain, taps, `h1` and thresholds come from the registers |
-| Per-level eye histogram | Not built | Its address range answers `PSLVERR` |
-| `coverage`, `mutants` and `pnr` targets | Not built | They follow once every unit runs at the top level. `make pnr` is planned at 16 symbols from the same configuration and constraints as `make synth` |
-| Unit checks of ingress trim, FFE, decoder, PRBS checker, clock recovery and registers | Weakness | These units are checked by the top-level tests against the model. Only the DFE resolver, the slip stage and the MLSE have testbenches of their own in the project |
+| `coverage`, `mutants` and `pnr` targets | Not built | Every unit now runs at the top level, and these targets come next. `make pnr` is planned at 16 symbols from the same configuration and constraints as `make synth` |
+| Adaptation with the rotation vote | Weakness | With the vote on, adaptation from a mistuned set on 1 + 0.6D rotated the phase through 26 to 59 backward slips (identically in the model and the RTL), so the convergence tests run with `CDR_FD.FD_STEP` at 0 |
+| Histogram counter saturation | Not tested at the top level | 2^32 samples are out of reach in simulation. The histogram unit testbench preloads counts near the limit through the macro model |
+| Histogram macro model | Weakness | The register-file macro's simulation model is written from its Liberty pins. Old data on a read-write collision and an unknown output while `ren_in` is low are assumptions, and the Liberty file holds one typical characterization only |
+| Adaptation convergence tolerances | Weakness | Convergence at the top level is checked within tolerances set from the channel's construction (taps 3, `h1` and `a` 5, AGC 5, levels 4), and the bit-exact comparison with the model carries the rest |
+| Unit checks of ingress trim, FFE, decoder, PRBS checker, clock recovery and registers | Weakness | These units are checked by the top-level tests against the model. Only the DFE resolver, the slip stage, the MLSE, the adaptation and the histogram have testbenches of their own in the project |
 | DFE proof | Weakness | The proof covers `fr_dfe_resolver` alone, and the rest of `fr_dfe` is checked in simulation |
 | Model self-test | Weakness | `fr_target_selftest` checks the model against its own reading of the specification. The model is checked against the RTL by the top-level tests |
 | Jitter, ppm and fractional-phase sampling in the channel model | Weakness | Used only lightly in this release (the ISI scenario carries 0.02 UI of sinusoidal jitter) |
