@@ -80,7 +80,8 @@ Each figure below names the make target that measured it.
 | Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 170 runs at 16 symbols, 69 at 128 and 11 in the simulator, all passing | `make test` |
 | Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation and histogram against references in their testbenches) | 17 runs, all passing | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
-| Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal, zero PRBS errors after convergence, every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
+| Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
+| Eye histogram of a noise-free slicer-mode run, read over APB | Every count inside its level's live threshold interval | `make test` (`tb_hist_eye`) |
 | Lock target in the RTL at 128 symbols, 8 seeds at +200 and at -200 ppm from a random phase | Within 1/16 UI from clock 557 to 740, largest error after clock 3,000 of 0.020 to 0.022 UI, RMS error 0.0078 to 0.0079 UI over clocks 4,000 to 12,000 (targets 3,000 clocks, 1/16 UI and 1/32 UI) | `make test` (`tb_lock_plus`, `tb_lock_minus`) |
 | Lock at AFE latencies of 1 and 8, 128 symbols, one seed each way | Within 1/16 UI from clock 553 to 721, largest error 0.021 UI, RMS 0.0078 to 0.0079 UI | `make test` (`tb_lock_plus_afe1`, `tb_lock_minus_afe8` and the other two) |
 | MLSE target, 8 seeds, 1 + 0.6D, SER 1e-4, fixed-point sliding-block MLSE against an unbounded double Viterbi | Loss -0.064 to 0.050 dB (target at most 0.5 dB) | `make test` (`fr_target_mlse`) |
