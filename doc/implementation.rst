@@ -1,6 +1,6 @@
 .. ============================================================================
 .. implementation.rst
-.. Synthesis results of the product size
+.. Synthesis results at both build sizes
 .. ============================================================================
 
 =====================
@@ -12,10 +12,13 @@ Implementation report
 
 ``make synth`` synthesizes the 128-symbol build (``rtl/fr_top_128.f``) for the
 ASAP7 RVT cells at the slow corner with the constraints of
-``syn/fr_top.sdc``. The clock is 2409 ps (415.04 MHz), and every port except
-the clock has an input or output delay of a fifth of the period (482 ps). The
-hierarchy of the seven units is kept so that each unit can be reported on its
-own. The worst slack of a unit is taken over the register endpoints that it
+``syn/fr_top.sdc``, and ``make synth SYNTH_SIZE=16`` does the same for the
+16-symbol build. The clock is 2409 ps (415.04 MHz), and every port except the
+clock has an input or output delay of a fifth of the period (482 ps). The four
+histogram RAMs are the platform's ``fakeregfile_128x64`` macro, read from its
+Liberty file. The hierarchy of the units is kept so that each unit can be
+reported on its own, and the detector delay is reported with the top-level
+glue. The worst slack of a unit is taken over the register endpoints that it
 holds, timed with ideal clocks and with wires estimated from fan-out. The
 synthesis tool also gives a worst slack from its own layout estimate, which
 includes the clock tree and port buffers. No layout has been run.
@@ -23,8 +26,8 @@ includes the clock tree and port buffers. No layout has been run.
 2 Results
 =========
 
-The table below gives the figures that ``make synth`` printed for this
-release, with the clock recovery closed.
+The tables below give the figures that ``make synth`` printed for this
+release at each size.
 
 .. list-table:: Synthesis at 128 symbols, slow corner, 2409 ps
    :header-rows: 1
@@ -33,41 +36,97 @@ release, with the clock recovery closed.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 4,720
-     - 423
+     - 5,407
+     - 319
    * - ``fr_ingress``
-     - 61,062
-     - 273
+     - 60,192
+     - 215
    * - ``fr_ffe``
-     - 175,206
-     - 16
+     - 180,951
+     - 101
    * - ``fr_dfe``
-     - 55,227
-     - 98
+     - 54,368
+     - 523
    * - ``fr_decode``
-     - 2,048
-     - 1,687
+     - 2,063
+     - 1,459
    * - ``fr_prbs_check``
-     - 2,166
-     - 241
+     - 2,157
+     - 213
    * - ``fr_cdr``
-     - 21,902
-     - 105
-   * - Top-level glue
-     - 547
-     - 588
+     - 22,295
+     - 177
+   * - ``fr_mlse``
+     - 818,170
+     - 161
+   * - ``fr_adapt``
+     - 7,144
+     - 532
+   * - ``fr_hist``
+     - 1,874
+     - 651
+   * - Top-level glue and detector delay
+     - 31,458
+     - 377
    * - Total
-     - 322,878
-     - 16
+     - 1,186,079
+     - 101
 
-The layout estimate gave a worst slack of 7 ps, and the run took 42 s on three
-threads.
+The layout estimate gave a worst slack of 21 ps at 128 symbols, and the run
+took 413 s on four threads.
+
+.. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+   * - ``fr_regs``
+     - 5,382
+     - 202
+   * - ``fr_ingress``
+     - 11,721
+     - 281
+   * - ``fr_ffe``
+     - 23,825
+     - 142
+   * - ``fr_dfe``
+     - 7,446
+     - 1,011
+   * - ``fr_decode``
+     - 272
+     - 1,552
+   * - ``fr_prbs_check``
+     - 654
+     - 750
+   * - ``fr_cdr``
+     - 3,549
+     - 127
+   * - ``fr_mlse``
+     - 112,637
+     - 255
+   * - ``fr_adapt``
+     - 4,128
+     - 476
+   * - ``fr_hist``
+     - 1,102
+     - 579
+   * - Top-level glue and detector delay
+     - 4,719
+     - 393
+   * - Total
+     - 175,435
+     - 127
+
+The layout estimate gave a worst slack of 152 ps at 16 symbols, and the run
+took 36 s. The MLSE has one block at this size against eight at 128 symbols,
+so it keeps 14 percent of its cells.
 
 3 Timing fixes
 ==============
 
-Four paths failed in earlier runs of ``make synth``, and each was fixed in the
-RTL with no change of latency.
+The paths below failed or came close in earlier runs of ``make synth``, and
+each was fixed in the RTL with no change of latency.
 
 - The trim stage of ``fr_ingress`` (-440 ps) took the ADC port through the
   multiply-add, the rounding add and the saturation in one stage. The capture
@@ -75,21 +134,29 @@ RTL with no change of latency.
   carry out of the 14 fraction bits. The short final add and the saturation
   moved into the alignment stage, ahead of the order selection and the
   rotator.
-- ``fr_ffe`` (-281 ps, then -71 ps) failed from the shift and cursor settings,
-  which fan out to every output, into the saturation count. The count now
-  leaves one edge after its word. The taps are recoded into radix-4 Booth
-  digits, stage 1 registers two half sums, and the cursor selection, the final
-  prefix add, the rounding and the saturation form stage 2.
-- ``fr_dfe`` (-112 ps) formed the compensated sample and the error after the
-  late prefix levels and the carried-decision select, by two chained
-  subtractions. Stage 1 now forms both for each of the four possible previous
-  decisions and registers them, and stage 2 only selects. Synthesis undid the
-  speculation when the candidates were formed in stage 2, so they are
-  registered, at a cost of about 6,200 flops.
+- ``fr_ffe`` moved between -15 and +34 ps from run to run. The word's cursor
+  now selects the 135-sample window from the span once per word, ahead of the
+  products, so the products are formed at 128 positions only. Stage 1 takes
+  the radix-4 Booth rows through six levels of a carry-save tree and registers
+  four rows. Stage 2 adds the last two levels, the prefix add, the shift and
+  the saturation, which is found under a mask of the shift.
+- ``fr_dfe`` (-112 ps, later -43 ps) formed the post-cursors and the shifted
+  thresholds of each word from ``h1`` in its first stage, with a fan-out to
+  every comparator. They are now formed a clock earlier, from the settings of
+  the word in the FFE's second stage, and registered with the word. Stage 1
+  also forms the compensated sample and the error for each of the four
+  possible previous decisions, and stage 2 only selects.
 - ``fr_cdr`` (-63 ps) took the gear select into the three-input ``FREQ`` add,
   which synthesis built as a ripple chain. The sum is now formed for each gear
   as a carry-save step and a written-out prefix add, and the gear picks
   between the two saturated results.
+- The 48-bit PRBS bit counter of the register file (-28 ps) was built as a
+  ripple chain. The counters now add the narrow increment to the low bits and
+  increment the upper bits through a log-depth AND prefix.
+- The add-compare-select step of ``fr_mlse`` (-85 ps) read shared source
+  registers with a fan-out of nine to ten. Every step now keeps its own copy
+  of the four weighted terms of the observation, loaded a word ahead.
 
-The FFE margin of 16 ps is thin, and the figures of a unit move by tens of
-picoseconds between runs as the rest of the design changes.
+Wire estimates grow with the size of the build, so the same unit shows less
+slack in the 1.2 million cell build than when it is synthesized with fewer
+units. The MLSE keeps only 21 ps by the layout estimate at 128 symbols.

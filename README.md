@@ -63,7 +63,7 @@ make lint test elab
 | `test` | DFE, slip stage, MLSE, adaptation and histogram unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator and a set in the simulator |
 | `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `formal` | The DFE resolver and slip stage proofs at 4 symbols (outside CI) |
-| `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report (outside CI) |
+| `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 
 The RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`. The C model and
 the testbench are in `dv/`, the register header for software is
@@ -94,7 +94,8 @@ Each figure below names the make target that measured it.
 | Double model AWGN SER against PAM4 theory, 5 SNRs from 12 to 20 dB, 8 seeds | 40 of 40 points within 4 binomial sigma | `make test` (`fr_target_ser`) |
 | DFE resolver equals the serial recurrence at 4 symbols | Proved by k-induction (depth 4) for three splits of the prefix levels | `make formal` |
 | Slip stage neither loses nor duplicates a sample at 4 symbols | Proved by k-induction (depth 8), with a cover task that reaches drops, gaps, bubbles and a second release | `make formal` |
-| Synthesis of the MLSE alone at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 866,964 cells, worst register-endpoint slack 226 ps, layout estimate 11 ps (at 16 symbols 116,819 cells, 329 ps) | Synthesis of `fr_mlse` as the top with the script of `make synth` |
+| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,186,079 cells (818,170 in the MLSE), worst register-endpoint slack 101 ps (`fr_ffe`), MLSE 161 ps, layout estimate 21 ps | `make synth` |
+| Synthesis at 16 symbols, same corner and clock | 175,435 cells, worst slack 127 ps (`fr_cdr`), layout estimate 152 ps | `make synth SYNTH_SIZE=16` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -110,7 +111,7 @@ missed target and every known weakness, one line each.
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Acquisition gear | Weakness | It made acquisition slower in the loop simulation, so `CDR_ACQ.CLOCKS` resets to 0 (off) |
-| MLSE layout-estimate margin | Weakness | The MLSE alone keeps 226 ps at its register endpoints but only 11 ps by the synthesis tool's layout estimate, on one add-compare-select step with heavily loaded select buffers |
+| Layout-estimate margin at 128 symbols | Weakness | Every unit keeps at least 101 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 21 ps on the whole build, and an add-compare-select step of the MLSE synthesized alone kept 11 ps by that estimate |
 | MLSE unit testbench in the simulator | Failing test, outside `make test` | A short run matches every decision but exits 1 on the `a_shift` assertion of `fr_mlse_line`, which Verilator passes. The cause is not found. The top-level MLSE tests pass in the simulator |
 | MLSE spread bound | Weakness | The assertion of the 12288 bound is checked at every step, but no test drives the spread near it (largest seen 9,519 in the model's self-test, 5,001 in `tb_mlse_ties`) |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
