@@ -42,6 +42,7 @@ int64_t fr_round(int64_t value, int shift);
 int     fr_sat8(int64_t value, int *saturated);
 int     fr_level(int decision);
 int     fr_sign_extend(uint32_t value, int bits);
+void    fr_solve_taps(double matrix[FR_FFE_TAPS][FR_FFE_TAPS + 1], double *result);
 
 /* ----------------------------------------------------------------------------
  * Random numbers

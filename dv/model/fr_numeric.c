@@ -97,3 +97,26 @@ double fr_random_gauss(fr_random *random) {
   random->spare_valid = 1;
   return u * r;
 }
+
+/* ----------------------------------------------------------------------------
+ * Tap design
+ * ------------------------------------------------------------------------- */
+/* Gauss-Jordan with partial pivoting on the normal equations of an FFE design */
+void fr_solve_taps(double matrix[FR_FFE_TAPS][FR_FFE_TAPS + 1], double *result) {
+  for (int col = 0; col < FR_FFE_TAPS; col++) {
+    int pivot = col;
+    for (int row = col + 1; row < FR_FFE_TAPS; row++)
+      if (fabs(matrix[row][col]) > fabs(matrix[pivot][col])) pivot = row;
+    for (int i = 0; i <= FR_FFE_TAPS; i++) {
+      double swap = matrix[col][i];
+      matrix[col][i] = matrix[pivot][i];
+      matrix[pivot][i] = swap;
+    }
+    for (int row = 0; row < FR_FFE_TAPS; row++) {
+      double factor = matrix[row][col] / matrix[col][col];
+      if (row == col) continue;
+      for (int i = col; i <= FR_FFE_TAPS; i++) matrix[row][i] -= factor * matrix[col][i];
+    }
+  }
+  for (int k = 0; k < FR_FFE_TAPS; k++) result[k] = matrix[k][FR_FFE_TAPS] / matrix[k][k];
+}

@@ -43,25 +43,6 @@ static double response(const fr_channel *channel, const double *tap, int lag) {
   return sum;
 }
 
-static void solve(double matrix[FR_FFE_TAPS][FR_FFE_TAPS + 1], double *result) {
-  for (int col = 0; col < FR_FFE_TAPS; col++) {
-    int pivot = col;
-    for (int row = col + 1; row < FR_FFE_TAPS; row++)
-      if (fabs(matrix[row][col]) > fabs(matrix[pivot][col])) pivot = row;
-    for (int i = 0; i <= FR_FFE_TAPS; i++) {
-      double swap = matrix[col][i];
-      matrix[col][i] = matrix[pivot][i];
-      matrix[pivot][i] = swap;
-    }
-    for (int row = 0; row < FR_FFE_TAPS; row++) {
-      double factor = matrix[row][col] / matrix[col][col];
-      if (row == col) continue;
-      for (int i = col; i <= FR_FFE_TAPS; i++) matrix[row][i] -= factor * matrix[col][i];
-    }
-  }
-  for (int k = 0; k < FR_FFE_TAPS; k++) result[k] = matrix[k][FR_FFE_TAPS] / matrix[k][k];
-}
-
 /* MMSE with the DFE taking lag 1. With independent symbols of mean square
  * 5 this is least squares on the combined response with the noise term
  * 16 sigma^2 / 5 on the diagonal. */
@@ -84,7 +65,7 @@ static void design(const fr_channel *channel, double sigma, double *tap, double 
       if (lag == 0) matrix[a][FR_FFE_TAPS] += row[a] * FR_LEVEL_UNIT;
     }
   }
-  solve(matrix, tap);
+  fr_solve_taps(matrix, tap);
   *h1 = response(channel, tap, 1) / FR_LEVEL_UNIT;
 }
 

@@ -46,25 +46,6 @@ static double target_response(int lag) {
   return 0.0;
 }
 
-static void solve(double matrix[FR_FFE_TAPS][FR_FFE_TAPS + 1], double *result) {
-  for (int col = 0; col < FR_FFE_TAPS; col++) {
-    int pivot = col;
-    for (int row = col + 1; row < FR_FFE_TAPS; row++)
-      if (fabs(matrix[row][col]) > fabs(matrix[pivot][col])) pivot = row;
-    for (int i = 0; i <= FR_FFE_TAPS; i++) {
-      double swap = matrix[col][i];
-      matrix[col][i] = matrix[pivot][i];
-      matrix[pivot][i] = swap;
-    }
-    for (int row = 0; row < FR_FFE_TAPS; row++) {
-      double factor = matrix[row][col] / matrix[col][col];
-      if (row == col) continue;
-      for (int i = col; i <= FR_FFE_TAPS; i++) matrix[row][i] -= factor * matrix[col][i];
-    }
-  }
-  for (int k = 0; k < FR_FFE_TAPS; k++) result[k] = matrix[k][FR_FFE_TAPS] / matrix[k][k];
-}
-
 /* MMSE towards 1 + 0.6D, with the noise term 16 sigma^2 / 5 on the diagonal
  * for symbols of mean square 5 */
 static void design(const fr_channel *channel, double sigma, double *tap) {
@@ -85,7 +66,7 @@ static void design(const fr_channel *channel, double sigma, double *tap) {
       matrix[a][FR_FFE_TAPS] += row[a] * target_response(lag);
     }
   }
-  solve(matrix, tap);
+  fr_solve_taps(matrix, tap);
 }
 
 static double response(const fr_channel *channel, const double *tap, int lag) {
