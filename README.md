@@ -106,7 +106,7 @@ missed target and every known weakness, one line each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| No symbol lost across interpolator wraps | Missed requirement | At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (230 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
+| No symbol lost across interpolator wraps | Missed requirement | At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
 | Symbols during acquisition | Weakness | Before lock the sampling phase rotates past half a UI without a slip, so symbols are skipped or repeated (16 and 10 in `tb_drift_loss` at 128 symbols). At 16 symbols the slower pull-in can also cross the slip window for some channel delays (loop simulation) |
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
@@ -116,6 +116,9 @@ missed target and every known weakness, one line each.
 | MLSE spread bound | Weakness | The assertion of the 12288 bound is checked at every step, but no test drives the spread near it (largest seen 9,519 in the model's self-test, 5,001 in `tb_mlse_ties`) |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
 | Detector delay | Weakness | The 52 words of decisions are held in 14,000 flops that all change on every valid word. A RAM behind the wrapper would cost less power |
+| DFE threshold lead | Weakness | The DFE forms each word's thresholds from the settings that the FFE shows a clock ahead of the word. An assertion checks that the two agree, and nothing proves it |
+| Slips after resets | Weakness | `tb_slip_after_dp_reset` and `tb_slip_after_rst_n` take the unwrapped phase above 127 and across 192 by manual code steps, not by a slow transmitter under the loop |
+| Unit testbenches in the simulator | Not in `make test` | The adaptation and histogram unit testbenches passed in the simulator when run by hand, and `make test` runs them in Verilator only |
 | Slip proof | Weakness | The proof covers the alignment submodule, and the slip flags of `fr_ingress` are checked in simulation |
 | `coverage`, `mutants` and `pnr` targets | Not built | Every unit now runs at the top level, and these targets come next. `make pnr` is planned at 16 symbols from the same configuration and constraints as `make synth` |
 | Adaptation with the rotation vote | Weakness | With the vote on, adaptation from a mistuned set on 1 + 0.6D rotated the phase through 26 to 59 backward slips (identically in the model and the RTL), so the convergence tests run with `CDR_FD.FD_STEP` at 0 |
