@@ -54,13 +54,6 @@ module fr_mlse_acs
   // --------------------------------------------------------------------------
   // Compare
   // --------------------------------------------------------------------------
-  // below(a, b) is the sign of (a - b) mod 2^16
-  function automatic logic below(input metric_t first, input metric_t second);
-    metric_t difference;
-    difference = first - second;
-    below = difference[METRIC_W-1];
-  endfunction
-
   logic [MLSE_STATES-1:0][MLSE_STATES-1:0] win;
 
   always_comb begin
@@ -71,12 +64,12 @@ module fr_mlse_acs
       logic below_21;
       logic below_31;
       logic below_32;
-      below_10    = below(candidate[to][1], candidate[to][0]);
-      below_20    = below(candidate[to][2], candidate[to][0]);
-      below_30    = below(candidate[to][3], candidate[to][0]);
-      below_21    = below(candidate[to][2], candidate[to][1]);
-      below_31    = below(candidate[to][3], candidate[to][1]);
-      below_32    = below(candidate[to][3], candidate[to][2]);
+      below_10    = metric_below(candidate[to][1], candidate[to][0]);
+      below_20    = metric_below(candidate[to][2], candidate[to][0]);
+      below_30    = metric_below(candidate[to][3], candidate[to][0]);
+      below_21    = metric_below(candidate[to][2], candidate[to][1]);
+      below_31    = metric_below(candidate[to][3], candidate[to][1]);
+      below_32    = metric_below(candidate[to][3], candidate[to][2]);
 
       // NRZ predecessors are states 0 and 3 only
       win[to][0] = !below_30 && (in_previous_nrz || (!below_10 && !below_20));

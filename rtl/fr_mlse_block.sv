@@ -146,12 +146,6 @@ module fr_mlse_block
   // The last stored metrics still carry 8 * l(x) * y of the last observation,
   // which is taken off before the compare. The correction is formed one word
   // ahead from the sample, which arrives a word early for it.
-  function automatic logic metric_below(input metric_t first, input metric_t second);
-    metric_t difference;
-    difference   = first - second;
-    metric_below = difference[METRIC_W-1];
-  endfunction
-
   metric_set_t final_correction;
   metric_set_t final_metric;
   logic [1:0]  best_next;

@@ -291,6 +291,15 @@ package fr_pkg;
     prefix_add = half_sum ^ (generate_bits << 1);
   endfunction
 
+  // A path metric is below another when their difference modulo 2^METRIC_W
+  // is negative, which holds while the spread stays under half the modulus
+  function automatic logic metric_below(input logic [METRIC_W-1:0] first,
+                                        input logic [METRIC_W-1:0] second);
+    logic [METRIC_W-1:0] difference;
+    difference = first - second;
+    return difference[METRIC_W-1];
+  endfunction
+
   function automatic logic signed [SAMPLE_W:0] level_of(input decision_t d);
     case (d)
       2'd0:    level_of = (SAMPLE_W + 1)'(LEVEL_0);
