@@ -7,7 +7,9 @@ module fr_hist
   import fr_pkg::*;
 #(
     parameter type read_t = fr_pkg::fr_hist_read_t,
-    parameter type data_t = fr_pkg::fr_hist_data_t
+    parameter type data_t = fr_pkg::fr_hist_data_t,
+    parameter int RAM_DEPTH = 128,
+    parameter int COUNT_W = HIST_BIN_W
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -23,17 +25,21 @@ module fr_hist
 );
 
   localparam int RAMS = LEVELS;
-  localparam int RAM_DEPTH = 128;
-  localparam int RAM_WIDTH = 2 * HIST_BIN_W;
+  localparam int RAM_WIDTH = 2 * COUNT_W;
   localparam int WORD_ADDR_W = $clog2(RAM_DEPTH);
   localparam int Z_INDEX_W = 8;
   localparam int SOURCE_W = $clog2(RAMS + 1);
 
-  typedef logic [HIST_BIN_W-1:0] count_t;
+  typedef logic [COUNT_W-1:0] count_t;
   typedef logic [RAM_WIDTH-1:0] ram_word_t;
   typedef logic [WORD_ADDR_W-1:0] word_address_t;
 
   // Bin 256*d + sat8(z) + 128, with the decision picking the RAM
+  typedef struct packed {
+    decision_t            level;
+    logic [Z_INDEX_W-1:0] offset;
+  } bin_index_t;
+
   typedef struct packed {
     decision_t     level;
     word_address_t word;
@@ -48,6 +54,11 @@ module fr_hist
       saturated = z[Z_INDEX_W-1:0];
     end
     z_index = {~saturated[Z_INDEX_W-1], saturated[Z_INDEX_W-2:0]};
+  endfunction
+
+  // A RAM shallower than 128 words keeps the low bits of the offset
+  function automatic bin_t make_bin(input decision_t level, input logic [Z_INDEX_W-1:0] offset);
+    make_bin = bin_t'({level, offset[WORD_ADDR_W:0]});
   endfunction
 
   // --------------------------------------------------------------------------
@@ -65,7 +76,7 @@ module fr_hist
 
   bin_t sample_bin;
 
-  assign sample_bin = bin_t'({in_decision[slot], z_index(in_z[slot])});
+  assign sample_bin = make_bin(in_decision[slot], z_index(in_z[slot]));
 
   // --------------------------------------------------------------------------
   // Clear control
@@ -141,11 +152,13 @@ module fr_hist
   // The RAM returns the old word when the update ahead writes the same word at
   // the same edge. That write is the only one still in flight, so its word is
   // kept and chosen in place of the RAM data.
-  bin_t request_bin;
-  logic same_word;
+  bin_index_t request_index;
+  bin_t       request_bin;
+  logic       same_word;
 
-  assign request_bin = bin_t'(read_request.bin);
-  assign same_word   = entry_bin.level == update_bin.level && entry_bin.word == update_bin.word;
+  assign request_index = bin_index_t'(read_request.bin);
+  assign request_bin   = make_bin(request_index.level, request_index.offset);
+  assign same_word     = entry_bin.level == update_bin.level && entry_bin.word == update_bin.word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,13 +233,13 @@ module fr_hist
         current_word |= ram_read_data[level];
       end
     end
-    current_count = current_word[update_bin.half*HIST_BIN_W+:HIST_BIN_W];
+    current_count = current_word[update_bin.half*COUNT_W+:COUNT_W];
     next_count    = current_count;
     if (current_count != '1) begin
       next_count = count_t'(prefix_add(prefix_t'(current_count), prefix_t'(1)));
     end
     updated_word = current_word;
-    updated_word[update_bin.half*HIST_BIN_W+:HIST_BIN_W] = next_count;
+    updated_word[update_bin.half*COUNT_W+:COUNT_W] = next_count;
   end
 
   always_ff @(posedge clk) begin
@@ -241,6 +254,7 @@ module fr_hist
   logic      response_valid;
   decision_t response_level;
   logic      response_half;
+  ram_word_t response_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,11 +271,13 @@ module fr_hist
     end
   end
 
+  assign response_word = ram_read_data[response_level];
+
   always_comb begin
     read_response       = '0;
     read_response.valid = response_valid;
     if (response_valid) begin
-      read_response.data = ram_read_data[response_level][response_half*HIST_BIN_W+:HIST_BIN_W];
+      read_response.data = HIST_BIN_W'(response_word[response_half*COUNT_W+:COUNT_W]);
     end
   end
 
