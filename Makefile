@@ -328,32 +328,13 @@ test-summary:
 # ----------------------------------------------------------------------------
 # Proofs
 # ----------------------------------------------------------------------------
-# Each proof runs in its own folder, from which its file paths count. sby exits
-# 0 for any status that a file expects, so only a PASS status file in the
-# folder of every task counts as proved.
-PROOFS := $(wildcard dv/formal/*/*.sby)
+# Every task of every proof, up to JOBS side by side. A task fails unless it
+# leaves a PASS file, and one that runs past FORMAL_LIMIT is stopped.
+PROOFS       := $(wildcard dv/formal/*/*.sby)
+FORMAL_LIMIT ?= 900
 
 formal:
-	@if [ -z "$(PROOFS)" ]; then echo "no proofs found" >&2; exit 1; fi
-	@status=0; mkdir -p $(BUILD)/formal; \
-	for proof in $(PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  work=$(abspath $(BUILD))/formal/$$name; \
-	  tasks=$$($(SBY) --dumptasks $$proof); \
-	  ( cd $$(dirname $$proof) && $(SBY) -f --prefix $$work $$name.sby ) \
-	    > $$work.log 2>&1; \
-	  if [ -z "$$tasks" ]; then folders=$$work; \
-	  else folders=$$(for task in $$tasks; do echo $${work}_$$task; done); fi; \
-	  for folder in $$folders; do \
-	    if [ -f $$folder/PASS ]; then \
-	      echo "  $$(basename $$folder): pass"; \
-	    else \
-	      echo "  $$(basename $$folder): FAILED, see $$work.log"; \
-	      status=1; \
-	    fi; \
-	  done; \
-	done; \
-	exit $$status
+	@SBY=$(SBY) dv/formal/run_proofs.sh $(BUILD)/formal $(JOBS) $(FORMAL_LIMIT) $(PROOFS)
 
 # ----------------------------------------------------------------------------
 # Synthesis
