@@ -105,5 +105,5 @@ for entry in "${entries[@]}"; do
 done
 
 echo "formal: ${#entries[@]} tasks in $elapsed s with up to $jobs at a time"
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed tasks passed, $failed failed"
 [ "$failed" -eq 0 ]
