@@ -185,6 +185,23 @@ module hist_formal
   a_walk_clears :
   assert property (@(posedge clk) !rst_n || !walking || (walked_zero && shadow_zero));
 
+  // The macro drives unknown data after a clock without a read, so every word
+  // taken from a RAM must come from a read enabled at the edge before.
+  logic [LEVELS-1:0] past_read_enable;
+
+  always_ff @(posedge clk) begin
+    past_read_enable <= u_hist.ram_read_enable;
+  end
+
+  a_update_word_read :
+  assert property (@(posedge clk) !rst_n || !counting || u_hist.update_bypass ||
+      (past_read_enable[counting_bin.level] && u_hist.update_source[LEVELS-1:0] ==
+      LEVELS'(1) << counting_bin.level));
+
+  a_response_read :
+  assert property (@(posedge clk) !rst_n || !u_checker.read_pending ||
+      past_read_enable[u_checker.read_bin.level]);
+
   // --------------------------------------------------------------------------
   // Reach
   // --------------------------------------------------------------------------
