@@ -103,12 +103,39 @@ module fr_dfe_resolver #(
     end
   endfunction
 
+  // The decisions of the serial recurrence through the maps of the last word
+  function automatic decision_t [SYMBOLS-1:0] serial_decisions(input map_word_t maps,
+                                                               input decision_t carry);
+    decision_t previous;
+    previous = carry;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      previous = maps[symbol][previous];
+      serial_decisions[symbol] = previous;
+    end
+  endfunction
+
+  // The maps at the edge before, and the checked conditions
+  map_word_t               past_map;
+  decision_t [SYMBOLS-1:0] serial_decision;
+  logic                    serial_known;
+  logic                    prefix_known;
+  logic                    prefix_agrees;
+
+  always_ff @(posedge clk) begin
+    past_map <= in_map;
+  end
+
+  assign serial_decision = serial_decisions(past_map, in_carry);
+  assign serial_known    = !$isunknown({past_map, in_carry});
+  assign prefix_known    = !$isunknown({block_prefix, in_carry});
+  assign prefix_agrees   = blocks_agree(block_prefix, in_carry, out_decision);
+
+  // Checked from the second edge, which compares the first loaded register
+  a_matches_serial :
+  assert property (@(posedge clk) ##1 !serial_known || out_decision == serial_decision);
+
   a_blocks_agree :
-  assert property (@(posedge clk) $isunknown(
-      {block_prefix, in_carry}
-  ) || blocks_agree(
-      block_prefix, in_carry, out_decision
-  ));
+  assert property (@(posedge clk) !prefix_known || prefix_agrees);
 `endif
 
 endmodule

@@ -160,6 +160,19 @@ module fr_ingress_align
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Values at the edge before
+  fill_t      past_fill;
+  logic       past_forward;
+  logic       past_backward;
+  fr_dp_cfg_t past_cfg;
+
+  always_ff @(posedge clk) begin
+    past_fill     <= fill_offset;
+    past_forward  <= in_slip_forward;
+    past_backward <= in_slip_backward;
+    past_cfg      <= in_cfg;
+  end
+
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_n |=> !out_valid);
 
@@ -174,16 +187,11 @@ module fr_ingress_align
 
   a_fill_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      started && !(in_valid && in_slip_forward) |=> $stable(
-      fill_offset
-  ));
+      started && !(in_valid && in_slip_forward) |=> fill_offset === past_fill);
 
   a_fill_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_slip_forward |=>
-      int'(fill_offset) == (int'($past(
-      fill_offset
-  )) + SYMBOLS - 1) % SYMBOLS);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_slip_forward |=>
+      int'(fill_offset) == (int'(past_fill) + SYMBOLS - 1) % SYMBOLS);
 
   a_held_clear_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) !started |=> held == '0);
@@ -211,11 +219,14 @@ module fr_ingress_align
       !in_valid |=> !out_valid && !out_dropped && !out_slip_forward && !out_slip_backward);
 
   a_slip_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> out_slip_forward == $past(
-      in_slip_forward
-  ) && out_slip_backward == $past(
-      in_slip_backward
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |=> out_slip_forward == past_forward && out_slip_backward == past_backward);
+
+  a_one_slip_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_slip_forward && out_slip_backward));
+
+  a_word_carries_set :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_cfg == past_cfg);
 
   for (genvar slot = 0; slot < GROUPS; slot++) begin : g_order_check
     a_order_permutation :
