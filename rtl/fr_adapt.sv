@@ -636,6 +636,31 @@ module fr_adapt
     else $error("fr_adapt needs a power-of-two word");
   end
 
+  // Values at earlier edges, bit n from n edges before
+  logic                                      past_rst_n;
+  logic         [         7:1]               past_dp_rst_n;
+  logic         [         7:1]               past_sample_valid;
+  logic         [         2:1]               past_ffe_valid;
+  fr_adapt_en_t                              past_enable;
+  logic         [FFE_TAPS-1:0][SAMPLE_W-1:0] past_live_tap;
+  logic         [  LEVELS-1:0][SAMPLE_W-1:0] past_live_level;
+  logic         [SAMPLE_W-1:0]               past_live_h1;
+  logic         [SAMPLE_W-1:0]               past_live_a;
+  logic         [SAMPLE_W-1:0]               past_live_agc;
+
+  always_ff @(posedge clk) begin
+    past_rst_n        <= rst_n;
+    past_dp_rst_n     <= {past_dp_rst_n[6:1], dp_rst_n};
+    past_sample_valid <= {past_sample_valid[6:1], in_sample_valid};
+    past_ffe_valid    <= {past_ffe_valid[1], in_ffe_valid};
+    past_enable       <= enable;
+    past_live_tap     <= live.ffe_tap;
+    past_live_level   <= live.level;
+    past_live_h1      <= live.dfe_h1;
+    past_live_a       <= live.mlse_a;
+    past_live_agc     <= live.agc_gain;
+  end
+
   // The reset checks start at the second edge, because the first one samples
   // the state from before any reset reached the flops.
   a_datapath_in_system_reset :
@@ -677,13 +702,9 @@ module fr_adapt
     for (int level = 0; level < LEVELS; level++) begin
       values_agree &= out_value.level[level] == whole(level_next[level]);
     end
-    values_agree &= out_value.dfe_h1 == whole(
-        h1_next
-    ) && out_value.mlse_a == whole(
-        a_next
-    ) && out_value.agc_gain == whole(
-        agc_next
-    );
+    values_agree &= out_value.dfe_h1 == whole(h1_next);
+    values_agree &= out_value.mlse_a == whole(a_next);
+    values_agree &= out_value.agc_gain == whole(agc_next);
   endfunction
 
   a_values_agree :
@@ -691,142 +712,67 @@ module fr_adapt
 
   // The streams keep the fixed distance of the FFE and the DFE
   a_ffe_distance :
-  assert property (@(posedge clk) disable iff (!dp_rst_n) $past(
-      dp_rst_n
-  ) && $past(
-      dp_rst_n, 2
-  ) |-> in_ffe_valid == $past(
-      in_sample_valid, 2
-  ));
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      &past_dp_rst_n[2:1] |-> in_ffe_valid == past_sample_valid[2]);
 
   a_dfe_distance :
-  assert property (@(posedge clk) disable iff (!dp_rst_n) $past(
-      dp_rst_n
-  ) && $past(
-      dp_rst_n, 2
-  ) |-> in_dfe_valid == $past(
-      in_ffe_valid, 2
-  ));
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      &past_dp_rst_n[2:1] |-> in_dfe_valid == past_ffe_valid[2]);
 
   a_pairing :
   assert property (@(posedge clk) disable iff (!dp_rst_n)
       paired_valid == in_ffe_valid && decided_valid == in_dfe_valid);
 
   a_landing_latency :
-  assert property (@(posedge clk) disable iff (!dp_rst_n) $past(
-      dp_rst_n, 7
-  ) && $past(
-      dp_rst_n, 6
-  ) && $past(
-      dp_rst_n, 5
-  ) && $past(
-      dp_rst_n, 4
-  ) && $past(
-      dp_rst_n, 3
-  ) && $past(
-      dp_rst_n, 2
-  ) && $past(
-      dp_rst_n
-  ) |-> pending_valid == $past(
-      in_sample_valid, 7
-  ));
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      &past_dp_rst_n[7:1] |-> pending_valid == past_sample_valid[7]);
 
-  // A disabled accumulator holds the live value of the edge before it. An
-  // enabled one keeps in step with the active set, which only this unit writes
-  // while the value is enabled.
+  // A disabled accumulator holds the live value of the edge before it with a
+  // zero fraction. An enabled one keeps in step with the active set, which
+  // only this unit writes while the value is enabled.
   for (genvar tap = 0; tap < FFE_TAPS; tap++) begin : g_tap_checks
     a_tap_follows :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) && !$past(
-        enable.tap[tap]
-    ) |-> tap_acc[tap] == following(
-        $past(live.ffe_tap[tap])
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && !past_enable.tap[tap] |->
+        tap_acc[tap] == {past_live_tap[tap], ADAPT_FRAC'(0)});
 
     a_tap_in_step :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) && enable.tap[tap] && $past(
-        enable.tap[tap]
-    ) |-> whole(
-        tap_acc[tap]
-    ) == live.ffe_tap[tap]);
+    assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && enable.tap[tap] &&
+        past_enable.tap[tap] |-> tap_acc[tap][ACC_W-1:ADAPT_FRAC] == live.ffe_tap[tap]);
   end
 
   for (genvar level = 0; level < LEVELS; level++) begin : g_level_checks
     a_level_follows :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) && !$past(
-        enable.level
-    ) |-> level_acc[level] == following(
-        $past(live.level[level])
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && !past_enable.level |->
+        level_acc[level] == {past_live_level[level], ADAPT_FRAC'(0)});
 
     a_level_in_step :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) && enable.level && $past(
-        enable.level
-    ) |-> whole(
-        level_acc[level]
-    ) == live.level[level]);
+    assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && enable.level &&
+        past_enable.level |-> level_acc[level][ACC_W-1:ADAPT_FRAC] == live.level[level]);
   end
 
   a_h1_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !$past(
-      enable.h1
-  ) |-> h1_acc == following(
-      $past(live.dfe_h1)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && !past_enable.h1 |->
+      h1_acc == {past_live_h1, ADAPT_FRAC'(0)});
 
   a_a_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !$past(
-      enable.a
-  ) |-> a_acc == following(
-      $past(live.mlse_a)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && !past_enable.a |->
+      a_acc == {past_live_a, ADAPT_FRAC'(0)});
 
   a_agc_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !$past(
-      enable.agc
-  ) |-> agc_acc == following(
-      $past(live.agc_gain)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && !past_enable.agc |->
+      agc_acc == {past_live_agc, ADAPT_FRAC'(0)});
 
   a_h1_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && enable.h1 && $past(
-      enable.h1
-  ) |-> whole(
-      h1_acc
-  ) == live.dfe_h1);
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && enable.h1 && past_enable.h1
+      |-> h1_acc[ACC_W-1:ADAPT_FRAC] == live.dfe_h1);
 
   a_a_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && enable.a && $past(
-      enable.a
-  ) |-> whole(
-      a_acc
-  ) == live.mlse_a);
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && enable.a && past_enable.a |->
+      a_acc[ACC_W-1:ADAPT_FRAC] == live.mlse_a);
 
   a_agc_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && enable.agc && $past(
-      enable.agc
-  ) |-> whole(
-      agc_acc
-  ) == live.agc_gain);
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && enable.agc && past_enable.agc
+      |-> agc_acc[ACC_W-1:ADAPT_FRAC] == live.agc_gain);
 `endif
 
 endmodule

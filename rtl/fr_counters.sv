@@ -58,12 +58,12 @@ module fr_counters
   // Saturating add at width, with the bits above width zero
   function automatic bits_count_t add_saturating(input bits_count_t value,
                                                  input increment_t increment, input int width);
-    logic   [LOW_W:0] low_sum;
-    upper_t           upper;
-    upper_t           ones_below;
-    upper_t           carry_in;
-    bits_count_t      sum;
-    logic             overflow;
+    logic        [LOW_W:0] low_sum;
+    upper_t                upper;
+    upper_t                ones_below;
+    upper_t                carry_in;
+    bits_count_t           sum;
+    logic                  overflow;
     low_sum = {1'b0, value[LOW_W-1:0]} + (LOW_W + 1)'(increment);
     upper   = value[BITS_COUNT_W-1:LOW_W];
     for (int bit_index = width - LOW_W; bit_index < UPPER_W; bit_index++) begin
@@ -188,71 +188,75 @@ module fr_counters
     else $error("fr_counters needs BITS_COUNT_W >= COUNT_W > BIT_COUNT_W");
   end
 
+  // Live and snapshot sets, and the values at the edge before
+  typedef struct packed {
+    count_t      words;
+    count_t      ffe_sat;
+    count_t      prbs_err;
+    bits_count_t prbs_bits;
+    count_t      prbs_reseed;
+    count_t      slip_forward;
+    count_t      slip_backward;
+    count_t      dropped;
+  } counts_t;
+
+  counts_t     live_counts;
+  counts_t     snapshot_counts;
+  counts_t     past_live;
+  count_t      past_words_inc;
+  bits_count_t past_bits_inc;
+
+  assign live_counts = {
+    live_words,
+    live_ffe_sat,
+    live_prbs_err,
+    live_prbs_bits,
+    live_prbs_reseed,
+    live_slip_forward,
+    live_slip_backward,
+    live_dropped
+  };
+  assign snapshot_counts = {
+    words, ffe_sat, prbs_err, prbs_bits, prbs_reseed, slip_forward, slip_backward, dropped
+  };
+
+  always_ff @(posedge clk) begin
+    past_live <= live_counts;
+    past_words_inc <= COUNT_W'(count_inc.words);
+    past_bits_inc <= BITS_COUNT_W'(count_inc.prbs_bits);
+  end
+
   // Live counters never move backwards between clears
   a_words_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> live_words >= $past(live_words));
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> live_words >= past_live.words);
 
   a_bits_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> live_prbs_bits >= $past(
-      live_prbs_bits
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear |=> live_prbs_bits >= past_live.prbs_bits);
 
   // Saturation holds at the maximum
   a_words_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear && live_words == '1 |=> live_words
-      == '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear && live_words == '1 |=> live_words == '1);
 
   a_bits_saturate :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear && live_prbs_bits == '1 |=>
-      live_prbs_bits == '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear && live_prbs_bits == '1 |=> live_prbs_bits == '1);
 
   // Clear keeps the increment of its own edge
   a_clear_keeps_increment :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> live_prbs_bits == BITS_COUNT_W'(
-      $past(
-      count_inc.prbs_bits
-  )) && live_words == COUNT_W'($past(
-      count_inc.words
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |=> live_words == past_words_inc && live_prbs_bits == past_bits_inc);
 
   // Snapshot copies the values before its edge and holds otherwise
   a_snapshot_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> words == $past(
-      live_words
-  ) && ffe_sat == $past(
-      live_ffe_sat
-  ) && prbs_err == $past(
-      live_prbs_err
-  ) && prbs_bits == $past(
-      live_prbs_bits
-  ) && prbs_reseed == $past(
-      live_prbs_reseed
-  ) && slip_forward == $past(
-      live_slip_forward
-  ) && slip_backward == $past(
-      live_slip_backward
-  ) && dropped == $past(
-      live_dropped
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> snapshot_counts == past_live);
 
   a_snapshot_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(
-      {words, ffe_sat, prbs_err, prbs_bits, prbs_reseed, slip_forward, slip_backward, dropped}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(snapshot_counts));
 
   a_counts_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {
-        live_words,
-        live_ffe_sat,
-        live_prbs_err,
-        live_prbs_bits,
-        live_prbs_reseed,
-        live_slip_forward,
-        live_slip_backward,
-        live_dropped
-      }
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(live_counts));
 `endif
 
 endmodule

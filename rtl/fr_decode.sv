@@ -90,18 +90,21 @@ module fr_decode
     else $error("fr_decode needs at least two symbols a word");
   end
 
+  // Checked conditions
+  logic input_known;
+  logic output_known;
+
+  assign input_known  = !$isunknown({in_decision, in_cfg.mode});
+  assign output_known = !$isunknown({out_data, out_mode});
+
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
 
   a_input_known :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
-      {in_decision, in_cfg.mode}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> input_known);
 
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      {out_data, out_mode}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> output_known);
 
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == $past(in_valid));
@@ -114,8 +117,8 @@ module fr_decode
 
   for (genvar symbol = 0; symbol < SYMBOLS; symbol++) begin : g_nrz_upper
     a_nrz_upper_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_mode.nrz |->
-        !out_data[2*symbol+1]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid && out_mode.nrz |-> !out_data[2*symbol+1]);
   end
 `endif
 

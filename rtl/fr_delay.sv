@@ -47,10 +47,12 @@ module fr_delay #(
     end
   end
 
+  logic full;
+
+  assign full = filled == DEPTH;
+
   a_delay_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) filled == DEPTH |-> out_data == $past(
-      in_data, DEPTH
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) full |-> out_data == $past(in_data, DEPTH));
 `endif
 
 endmodule

@@ -210,58 +210,69 @@ module fr_dfe
 
   function automatic logic errors_match(input decision_word_t decisions, input z_word_t samples,
                                         input err_word_t errors);
+    err_t expected;
     errors_match = 1'b1;
     for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
-      if (errors[symbol] != err_t'(err_t'($signed(
-              samples[symbol]
-          )) - err_t'(level_of(
-              decisions[symbol]
-          )))) begin
+      expected = err_t'($signed(samples[symbol])) - err_t'(level_of(decisions[symbol]));
+      if (errors[symbol] != expected) begin
         errors_match = 1'b0;
       end
     end
   endfunction
 
+  // Values at earlier edges, bit n from n edges before
+  logic           [           2:1]               past_rst_n;
+  logic           [           2:1]               past_valid;
+  state_map_t     [   SYMBOLS-1:0]               past_symbol_map;
+  decision_word_t                                past_decision;
+  logic                                          past_next_nrz;
+  logic           [    COEF_W-1:0]               past_next_h1;
+  logic           [THRESHOLDS-1:0][SAMPLE_W-1:0] past_next_thresh;
+
+  always_ff @(posedge clk) begin
+    past_rst_n       <= {past_rst_n[1], rst_n};
+    past_valid       <= {past_valid[1], in_valid};
+    past_symbol_map  <= symbol_map;
+    past_decision    <= decision;
+    past_next_nrz    <= in_next_cfg.mode.nrz;
+    past_next_h1     <= in_next_cfg.dfe_h1;
+    past_next_thresh <= in_next_cfg.thresh;
+  end
+
+  // Checked conditions
+  logic maps_followed;
+  logic next_cfg_led;
+  logic errors_agree;
+  logic outputs_known;
+
+  assign maps_followed = follows_maps(past_symbol_map, carry, decision);
+  assign next_cfg_led = in_cfg.mode.nrz == past_next_nrz && in_cfg.dfe_h1 == past_next_h1 &&
+      in_cfg.thresh == past_next_thresh;
+  assign errors_agree = errors_match(out_decision, out_z, out_err);
+  assign outputs_known = !$isunknown({out_decision, out_z, out_err});
+
   a_decisions_follow_maps :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> follows_maps(
-      $past(symbol_map), carry, decision
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> maps_followed);
 
   a_carry_held :
   assert property (@(posedge clk) disable iff (!rst_n) !stage_valid |=> $stable(carry));
 
   a_carry_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid |=> carry == $past(
-      decision[SYMBOLS-1]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |=> carry == past_decision[SYMBOLS-1]);
 
   a_next_cfg_leads :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_cfg.mode.nrz == $past(
-      in_next_cfg.mode.nrz
-  ) && in_cfg.dfe_h1 == $past(
-      in_next_cfg.dfe_h1
-  ) && in_cfg.thresh == $past(
-      in_next_cfg.thresh
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> next_cfg_led);
 
   a_error_from_z :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> errors_match(
-      out_decision, out_z, out_err
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> errors_agree);
 
   a_two_stages :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      rst_n, 2
-  ) |-> out_valid == $past(
-      in_valid, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &past_rst_n[2:1] |-> out_valid == past_valid[2]);
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      {out_decision, out_z, out_err}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> outputs_known);
 `endif
 
 endmodule

@@ -356,13 +356,23 @@ module fr_ffe
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Values at earlier edges, bit n from n edges before
+  fr_dp_cfg_t [2:1] past_cfg;
+
+  always_ff @(posedge clk) begin
+    past_cfg <= {past_cfg[1], in_cfg};
+  end
+
+  // Checked conditions
+  logic input_known;
+
+  assign input_known = !$isunknown({in_data, in_cfg.ffe_tap, in_cfg.ffe_shift, in_cfg.ffe_cursor});
+
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
 
   a_input_known :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
-      {in_data, in_cfg.ffe_tap, in_cfg.ffe_shift, in_cfg.ffe_cursor}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> input_known);
 
   a_output_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_data));
@@ -377,9 +387,7 @@ module fr_ffe
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> ##1 !out_valid);
 
   a_cfg_travels :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> ##1 out_cfg == $past(
-      in_cfg, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> ##1 out_cfg == past_cfg[2]);
 
   a_history_held :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(history));
@@ -403,16 +411,20 @@ module fr_ffe
     end
   endfunction
 
-  logic [SPAN-1:0][SAMPLE_W-1:0] span_at_sum;
+  logic [   SPAN-1:0][SAMPLE_W-1:0] span_at_sum;
+  acc_t [SYMBOLS-1:0]               reference_acc;
 
   always_ff @(posedge clk) begin
     span_at_sum <= span;
   end
 
+  always_comb begin
+    reference_acc =
+        reference_total(span_at_sum, acc_cfg.ffe_tap, acc_cfg.ffe_shift, acc_cfg.ffe_cursor);
+  end
+
   a_sums_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc == reference_total(
-      span_at_sum, acc_cfg.ffe_tap, acc_cfg.ffe_shift, acc_cfg.ffe_cursor
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc == reference_acc);
 `endif
 
 endmodule

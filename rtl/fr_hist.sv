@@ -285,8 +285,32 @@ module fr_hist
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Values at the edge before
+  logic          past_update_valid;
+  decision_t     past_update_level;
+  word_address_t past_update_word;
+  ram_word_t     past_updated_word;
+
+  always_ff @(posedge clk) begin
+    past_update_valid <= update_valid;
+    past_update_level <= update_bin.level;
+    past_update_word  <= update_bin.word;
+    past_updated_word <= updated_word;
+  end
+
+  // Checked conditions
+  logic control_known;
+  logic data_known;
+  logic hit_by_last;
+
+  assign control_known = !$isunknown({busy, read_response.valid});
+  assign data_known = !$isunknown(read_response.data);
+  assign hit_by_last = past_update_valid && past_update_level == update_bin.level &&
+      past_update_word == update_bin.word;
+
   a_clear_starts_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_start |-> !entry_live && !update_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_start |-> !entry_live && !update_valid);
 
   a_one_write_a_clock :
   assert property (@(posedge clk) disable iff (!rst_n) !(clear_write && update_valid));
@@ -297,19 +321,12 @@ module fr_hist
   // The write still in flight when a word is read is the one of the update
   // ahead, so the bypass is taken exactly when that update hit the same word.
   a_bypass_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_bypass == ($past(
-      update_valid
-  ) && $past(
-      update_bin.level
-  ) == update_bin.level && $past(
-      update_bin.word
-  ) == update_bin.word));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> update_bypass == hit_by_last);
 
   a_bypass_word :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid && update_bypass |->
-      written_word == $past(
-      updated_word
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && update_bypass |-> written_word == past_updated_word);
 
   a_read_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) read_request.valid |-> !run && !busy);
@@ -318,8 +335,8 @@ module fr_hist
   assert property (@(posedge clk) disable iff (!rst_n) read_request.valid |=> !read_request.valid);
 
   a_clear_walk_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_running && clear_address == '1 &&
-      !clear_start |=> !clear_running);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_running && clear_address == '1 && !clear_start |=> !clear_running);
 
   // Checked from the second edge, because the first one samples the state
   // from before any reset reached the flops.
@@ -327,15 +344,12 @@ module fr_hist
   assert property (@(posedge clk) 1'b1 |=> (!dp_rst_n |-> !in_valid));
 
   a_count_saturates :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> next_count == ((current_count
-      == '1) ? current_count : current_count + 1'b1));
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |->
+      next_count == ((current_count == '1) ? current_count : current_count + 1'b1));
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {busy, read_response.valid}
-  ) && (!read_response.valid || !$isunknown(
-      read_response.data
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      control_known && (!read_response.valid || data_known));
 `endif
 
 endmodule

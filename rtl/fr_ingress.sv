@@ -80,11 +80,22 @@ module fr_ingress
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Values at earlier edges, bit n from n edges before
+  fr_dp_cfg_t [4:1] past_cfg;
+  logic       [2:1] past_forward;
+  logic       [2:1] past_backward;
+
+  always_ff @(posedge clk) begin
+    past_cfg      <= {past_cfg[3:1], cfg_dp};
+    past_forward  <= {past_forward[1], slip_forward};
+    past_backward <= {past_backward[1], slip_backward};
+  end
+
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_n |=> !out_valid);
 
   a_word_carries_set :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_cfg == $past(cfg_dp, 4));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_cfg == past_cfg[4]);
 
   a_no_slip_in_reset :
   assert property (@(posedge clk) !rst_n |=> !slip_forward && !slip_backward);
@@ -97,11 +108,8 @@ module fr_ingress
       out_dropped |-> out_slip_forward && !out_valid);
 
   a_slip_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) ##2 out_slip_forward == $past(
-      slip_forward, 2
-  ) && out_slip_backward == $past(
-      slip_backward, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##2 out_slip_forward == past_forward[2] && out_slip_backward == past_backward[2]);
 `endif
 
 endmodule

@@ -221,10 +221,12 @@ module fr_ingress_trim
     captured_gain   <= bias_gain;
   end
 
+  logic [GROUPS-1:0][GROUP_SAMPLES-1:0][SAMPLE_W-1:0] reference_data;
+
+  assign reference_data = reference_word(captured_sample, out_cfg.trim_offset, captured_gain);
+
   a_trim_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == reference_word(
-      captured_sample, out_cfg.trim_offset, captured_gain
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == reference_data);
 `endif
 
 endmodule

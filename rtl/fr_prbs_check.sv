@@ -311,26 +311,34 @@ module fr_prbs_check
     else $error("fr_prbs_check needs a PAM4 word of at least 31 bits");
   end
 
+  // Checked conditions, and the lock at the edge before
+  logic input_known;
+  logic output_known;
+  logic past_locked;
+
+  assign input_known  = !$isunknown({in_valid, reseed, word_errors, bad_words});
+  assign output_known = !$isunknown({locked, err_count, bit_count, reseed_event});
+
+  always_ff @(posedge clk) begin
+    past_locked <= locked;
+  end
+
   a_input_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {in_valid, reseed, word_errors, bad_words}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) input_known);
 
   a_word_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown({in_data, in_nrz}));
 
   a_output_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {locked, err_count, bit_count, reseed_event}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) output_known);
 
   a_no_word_no_count :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##3 bit_count == '0 &&
-      err_count == '0 && !reseed_event);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_valid |-> ##3 bit_count == '0 && err_count == '0 && !reseed_event);
 
   a_bit_count_size :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_count == '0 || bit_count == NRZ_BITS ||
-      bit_count == PAM4_BITS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bit_count == '0 || bit_count == NRZ_BITS || bit_count == PAM4_BITS);
 
   a_errors_within_bits :
   assert property (@(posedge clk) disable iff (!rst_n) err_count <= bit_count);
@@ -342,9 +350,8 @@ module fr_prbs_check
   assert property (@(posedge clk) disable iff (!rst_n) locked |-> seed_bits == '0);
 
   a_lock_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !check_valid && !check_reseed |=> $stable(
-      locked
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !check_valid && !check_reseed |=> locked === past_locked);
 `endif
 
 endmodule

@@ -548,6 +548,26 @@ module fr_regs
     else $error("fr_regs needs SYMBOLS to fit the ALIGN field");
   end
 
+  // State that reads and rejected writes leave alone, and its value at the
+  // edge before
+  typedef struct packed {
+    fr_dp_cfg_t shadow;
+    level_set_t shadow_level;
+    fr_cfg_t    cfg;
+    logic       dp_reset;
+  } kept_state_t;
+
+  kept_state_t kept_state;
+  kept_state_t past_kept_state;
+  logic        response_known;
+
+  assign kept_state     = '{shadow, shadow_level, cfg, dp_reset};
+  assign response_known = !$isunknown({apb_rsp.pready, apb_rsp.pslverr});
+
+  always_ff @(posedge clk) begin
+    past_kept_state <= kept_state;
+  end
+
   // APB response
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_rsp.pready);
@@ -559,40 +579,36 @@ module fr_regs
   assert property (@(posedge clk) !read_access |-> apb_rsp.prdata == '0);
 
   a_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {apb_rsp.pready, apb_rsp.pslverr}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) response_known);
 
   // Reads and rejected writes change nothing but what the adaptation moves
   a_read_keeps_state :
-  assert property (@(posedge clk) disable iff (!rst_n) read_access && adapt_mask == '0 |=> $stable(
-      {shadow, shadow_level, cfg, dp_reset}
-  ) && !cmd.prbs_reseed && !cmd.hist_clear);
+  assert property (@(posedge clk) disable iff (!rst_n) read_access && adapt_mask == '0 |=>
+      kept_state === past_kept_state && !cmd.prbs_reseed && !cmd.hist_clear);
 
   a_error_keeps_state :
   assert property (@(posedge clk) disable iff (!rst_n) access && error && adapt_mask == '0 |=>
-      $stable(
-      {shadow, shadow_level, cfg, dp_reset}
-  ) && !cmd.prbs_reseed && !cmd.hist_clear);
+      kept_state === past_kept_state && !cmd.prbs_reseed && !cmd.hist_clear);
 
   a_error_no_command :
-  assert property (@(posedge clk) access && error |-> !apply && !snapshot && !clear &&
-      !hist_clear_request && !dp_reset_landing);
+  assert property (@(posedge clk) access && error |->
+      !apply && !snapshot && !clear && !hist_clear_request && !dp_reset_landing);
 
   // Bin reads
   a_hist_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_request |=> !hist_request &&
-      apb_rsp.pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_request |=> !hist_request && apb_rsp.pready);
 
   a_hist_response :
   assert property (@(posedge clk) disable iff (!rst_n) hist_waiting |-> hist_data.valid);
 
   a_hist_refused_in_first_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) access && hist_hit && !hist_request &&
-      !hist_waiting |-> apb_rsp.pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && hist_hit && !hist_request && !hist_waiting |-> apb_rsp.pslverr);
 
   a_ctrl_write_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_write == (write && address == CTRL_OFFSET));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_write == (write && address == CTRL_OFFSET));
 `endif
 
 endmodule

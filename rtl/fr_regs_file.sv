@@ -364,11 +364,36 @@ module fr_regs_file
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Values at the edge before
+  fr_mode_t                past_shadow_mode;
+  logic       [COEF_W-1:0] past_shadow_h1;
+  level_set_t              past_shadow_level;
+  fr_dp_cfg_t              past_active;
+  level_set_t              past_active_level;
+  logic                    past_hist_clear_request;
+  logic                    past_reseed_request;
+
+  always_ff @(posedge clk) begin
+    past_shadow_mode        <= shadow.mode;
+    past_shadow_h1          <= shadow.dfe_h1;
+    past_shadow_level       <= shadow_level;
+    past_active             <= active;
+    past_active_level       <= active_level;
+    past_hist_clear_request <= hist_clear_request;
+    past_reseed_request     <= prbs_reseed_request;
+  end
+
+  // Checked conditions
+  logic shadow_order_legal;
+  logic active_order_legal;
+
+  assign shadow_order_legal = is_permutation(order_word(shadow.order));
+  assign active_order_legal = is_permutation(order_word(active.order));
+
   // Active set moves only with APPLY or an update
   a_active_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !apply && adapt_mask == '0 |=> $stable(
-      {active, active_level}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !apply && adapt_mask == '0 |=>
+      {active, active_level} === {past_active, past_active_level});
 
   a_mask_with_update :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_mask != '0 |-> adapt_update);
@@ -378,34 +403,25 @@ module fr_regs_file
 
   // APPLY copies written registers of fields that do not adapt
   a_apply_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) apply && written.mode |=> active.mode == $past(
-      shadow.mode
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply && written.mode |=> active.mode == past_shadow_mode);
 
   a_apply_dfe :
-  assert property (@(posedge clk) disable iff (!rst_n) apply && written.dfe && !adapt_en.h1 |=>
-      active.dfe_h1 == $past(
-      shadow.dfe_h1
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply && written.dfe && !adapt_en.h1 |=> active.dfe_h1 == past_shadow_h1);
 
   a_apply_level :
-  assert property (@(posedge clk) disable iff (!rst_n) apply && written.level && !adapt_en.level
-      |=> active_level == $past(
-      shadow_level
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply && written.level && !adapt_en.level |=> active_level == past_shadow_level);
 
   // APPLY leaves adapted and unwritten fields alone
   a_apply_keeps_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) apply && adapt_mask == '0 && adapt_en.agc |=>
-      $stable(
-      active.agc_gain
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) apply && adapt_mask == '0 && adapt_en.agc
+      |=> active.agc_gain === past_active.agc_gain);
 
   a_apply_keeps_unwritten :
   assert property (@(posedge clk) disable iff (!rst_n) apply && !written.thresh && adapt_mask == '0
-      |=> $stable(
-      active.thresh
-  ));
+      |=> active.thresh === past_active.thresh);
 
   a_apply_clears_written :
   assert property (@(posedge clk) disable iff (!rst_n) apply |=> written == '0);
@@ -415,34 +431,26 @@ module fr_regs_file
   assert property (@(posedge clk) disable iff (!rst_n) hist_clear_request |=> cmd.hist_clear);
 
   a_hist_clear_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.hist_clear |-> $past(
-      hist_clear_request
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.hist_clear |-> past_hist_clear_request);
 
   // Reseed pulse is high for the one clock after its write
   a_reseed_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) prbs_reseed_request |=> cmd.prbs_reseed ##1
-      !cmd.prbs_reseed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prbs_reseed_request |=> cmd.prbs_reseed ##1 !cmd.prbs_reseed);
 
   a_reseed_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.prbs_reseed |-> $past(
-      prbs_reseed_request
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.prbs_reseed |-> past_reseed_request);
 
   // Legal settings only
   a_order_permutation :
-  assert property (@(posedge clk) disable iff (!rst_n) is_permutation(
-      order_word(shadow.order)
-  ) && is_permutation(
-      order_word(active.order)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_order_legal && active_order_legal);
 
   a_align_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, align} < (ALIGN_W + 1)'(SYMBOLS));
 
   a_afe_latency_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) afe_latency >= AFE_LAT_W'(AFE_LATENCY_MIN)
-      && afe_latency <= AFE_LAT_W'(AFE_LAT_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      afe_latency >= AFE_LAT_W'(AFE_LATENCY_MIN) && afe_latency <= AFE_LAT_W'(AFE_LAT_MAX));
 `endif
 
 endmodule

@@ -34,15 +34,19 @@ module fr_reset_sync #(
     else $error("fr_reset_sync needs at least two stages");
   end
 
-  property p_release_after_stages;
-    @(posedge clk) disable iff (!rst_n_in) $rose(
-        rst_n_out
-    ) |-> $past(
-        chain[0], STAGES - 1
-    );
-  endproperty
+  // Values at earlier edges, bit n from n + 1 edges before
+  logic [STAGES-1:0] past_first;
+  logic              past_out;
+
+  always_ff @(posedge clk) begin
+    past_first <= {past_first[STAGES-2:0], chain[0]};
+    past_out   <= rst_n_out;
+  end
+
+  // A release is a rise of the output from any value other than 1
   a_release_after_stages :
-  assert property (p_release_after_stages);
+  assert property (@(posedge clk) disable iff (!rst_n_in)
+      rst_n_out && past_out !== 1'b1 |-> past_first[STAGES-2]);
 `endif
 
 endmodule
