@@ -25,20 +25,32 @@ module fr_ram_1r1w #(
   localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_LIMIT_BITS;
   localparam int BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int MACRO_BITS = COLUMNS * MACRO_WIDTH;
 
   if (USE_MACRO) begin : g_macro
 
     // ------------------------------------------------------------------------
     // Macro array
     // ------------------------------------------------------------------------
-    logic [MACRO_ADDR_W-1:0]            macro_read_address;
-    logic [MACRO_ADDR_W-1:0]            macro_write_address;
-    logic [       BANKS-1:0]            bank_read;
-    logic [       BANKS-1:0]            bank_write;
-    logic [       BANKS-1:0][WIDTH-1:0] bank_data;
+    // A partly used last bank or column is padded. Its spare rows are never
+    // addressed, and its spare bits are written as zero and not read.
+    logic [MACRO_ADDR_W-1:0]                 macro_read_address;
+    logic [MACRO_ADDR_W-1:0]                 macro_write_address;
+    logic [  MACRO_BITS-1:0]                 macro_write_data;
+    logic [       BANKS-1:0]                 bank_read;
+    logic [       BANKS-1:0]                 bank_write;
+    logic [       BANKS-1:0][MACRO_BITS-1:0] bank_data;
+    logic [  MACRO_BITS-1:0]                 macro_read_data;
 
     assign macro_read_address  = MACRO_ADDR_W'(read_address);
     assign macro_write_address = MACRO_ADDR_W'(write_address);
+    assign macro_write_data    = MACRO_BITS'(write_data);
+    assign read_data           = macro_read_data[WIDTH-1:0];
+
+    if (MACRO_BITS > WIDTH) begin : g_pad
+      logic unused_pad_bits;
+      assign unused_pad_bits = ^macro_read_data[MACRO_BITS-1:WIDTH];
+    end
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
@@ -50,7 +62,7 @@ module fr_ram_1r1w #(
             .wclk     (clk),
             .wen_in   (bank_write[bank]),
             .waddr_in (macro_write_address),
-            .wdata_in (write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wdata_in (macro_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
         );
       end
@@ -81,11 +93,11 @@ module fr_ram_1r1w #(
         end
       end
 
-      assign read_data = bank_data[data_bank];
+      assign macro_read_data = bank_data[data_bank];
     end else begin : g_one_bank
-      assign bank_read[0]  = read_enable;
+      assign bank_read[0] = read_enable;
       assign bank_write[0] = write_enable;
-      assign read_data     = bank_data[0];
+      assign macro_read_data = bank_data[0];
     end
 
   end else begin : g_flops
@@ -117,8 +129,6 @@ module fr_ram_1r1w #(
   initial begin
     assert (DEPTH >= 2)
     else $error("fr_ram_1r1w needs a depth of at least two");
-    assert (!USE_MACRO || (DEPTH % MACRO_DEPTH == 0 && WIDTH % MACRO_WIDTH == 0))
-    else $error("fr_ram_1r1w maps only whole 128 x 64 macros");
   end
 
   a_read_address_known :

@@ -9,6 +9,7 @@
 rtl/fr_pkg.sv
 rtl/fr_reset_sync.sv
 rtl/fr_delay.sv
+rtl/fr_ram_1r1w.sv
 rtl/fr_word_delay.sv
 
 // Registers
@@ -39,7 +40,6 @@ rtl/fr_prbs_sum.sv
 rtl/fr_prbs_check.sv
 rtl/fr_cdr.sv
 rtl/fr_adapt.sv
-rtl/fr_ram_1r1w.sv
 rtl/fr_hist.sv
 
 // Top level

@@ -1,11 +1,11 @@
 // ============================================================================
 // fr_word_delay.sv
-// Word delay line stepped by valid words
+// Word delay in a RAM ring stepped by valid words
 // ============================================================================
 
 module fr_word_delay #(
     parameter int WIDTH = 1,
-    parameter int DEPTH = 1
+    parameter int DEPTH = 2
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -15,7 +15,9 @@ module fr_word_delay #(
     output logic [WIDTH-1:0] out_data
 );
 
+  localparam int ADDR_W = $clog2(DEPTH);
   localparam int FILL_W = $clog2(DEPTH + 1);
+  localparam logic [ADDR_W-1:0] LAST_ROW = ADDR_W'(DEPTH - 1);
 
   // --------------------------------------------------------------------------
   // Fill count
@@ -34,38 +36,65 @@ module fr_word_delay #(
   end
 
   // --------------------------------------------------------------------------
-  // Stages
+  // Row pointers
   // --------------------------------------------------------------------------
-  // The stages hold no reset, because nothing reads them until the fill count
-  // says they hold words of the current run.
-  logic [DEPTH-1:0][WIDTH-1:0] stage;
+  // The ring has exactly DEPTH rows, so the row that a valid word overwrites
+  // holds the word that leaves with it. The RAM takes a clock to read, so it
+  // reads the row that the write pointer holds after this clock. That row is
+  // never the one written in the same clock, and the RAM's behaviour on a
+  // read-write collision does not matter.
+  logic [ADDR_W-1:0] write_row;
+  logic [ADDR_W-1:0] next_row;
+  logic [ADDR_W-1:0] read_row;
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      stage[0] <= in_data;
-      for (int index = 1; index < DEPTH; index++) begin
-        stage[index] <= stage[index-1];
-      end
+  assign next_row = (write_row == LAST_ROW) ? '0 : write_row + 1'b1;
+  assign read_row = in_valid ? next_row : write_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_row <= '0;
+    end else if (in_valid) begin
+      write_row <= next_row;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Ring
+  // --------------------------------------------------------------------------
+  // Read on every clock, bubbles included, because the register file macro
+  // gives unknown data after a clock without a read.
+  logic [WIDTH-1:0] ring_data;
+
+  fr_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk          (clk),
+      .read_enable  (1'b1),
+      .read_address (read_row),
+      .read_data    (ring_data),
+      .write_enable (in_valid),
+      .write_address(write_row),
+      .write_data   (in_data)
+  );
 
   // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
   assign out_valid = in_valid && full;
-  assign out_data  = stage[DEPTH-1];
+  assign out_data  = ring_data;
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (DEPTH >= 1)
-    else $error("fr_word_delay needs a depth of at least one");
+    assert (DEPTH >= 2)
+    else $error("fr_word_delay needs a depth of at least two");
   end
 
   a_fill_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, fill}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_valid, fill, write_row}));
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(DEPTH));
@@ -78,11 +107,17 @@ module fr_word_delay #(
   a_fill_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid || full |=> $stable(fill));
 
-  a_stage_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(stage));
+  a_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) write_row <= LAST_ROW);
 
-  a_stage_loads :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> stage[0] == $past(in_data));
+  a_row_follows_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !full |-> int'(write_row) == int'(fill));
+
+  a_row_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(write_row));
+
+  a_read_misses_write :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> read_row != write_row);
 
   // A queue of the words taken gives the word that must leave
   logic [WIDTH-1:0] taken  [$];
@@ -107,7 +142,7 @@ module fr_word_delay #(
   assert property (@(posedge clk) disable iff (!rst_n) taken.size() == int'(fill));
 
   a_out_after_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> taken.size() == DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (in_valid && taken.size() == DEPTH));
 
   a_out_is_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == oldest);
