@@ -306,9 +306,10 @@ module fr_mlse
   logic [PAD-1:0][WORD_BITS-1:0] pad_tap;
 
   fr_mlse_line #(
-      .WIDTH(WORD_BITS),
-      .DEPTH(PAD),
-      .RESET(1'b0)
+      .WIDTH     (WORD_BITS),
+      .DEPTH     (PAD),
+      .RESET     (1'b0),
+      .FILL_WORDS(BLOCK_DONE)
   ) u_pad_line (
       .clk     (clk),
       .rst_n   (rst_n),

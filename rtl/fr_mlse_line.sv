@@ -7,13 +7,15 @@ module fr_mlse_line #(
     parameter int WIDTH = 1,
     parameter int DEPTH = 1,
     // Taps past the depth read 0
-    parameter int TAPS  = DEPTH,
-    parameter bit RESET = 1'b0
+    parameter int TAPS = DEPTH,
+    parameter bit RESET = 1'b0,
+    // Valid words after reset until the input is known
+    parameter int FILL_WORDS = 0
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       in_valid,
-    input  logic [WIDTH-1:0]           in_data,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_valid,
+    input  logic [WIDTH-1:0]            in_data,
     output logic [ TAPS-1:0][WIDTH-1:0] out_tap
 );
 
@@ -57,9 +59,32 @@ module fr_mlse_line #(
   a_held :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(stage));
 
+  // An unreset line holds unknown stages after reset in a four-state
+  // simulator, so its shift is checked once the valid words since reset have
+  // filled it.
+  localparam int FULL_WORDS = RESET ? FILL_WORDS : FILL_WORDS + DEPTH - 1;
+  localparam int BEFORE_LAST = (DEPTH == 1) ? 0 : DEPTH - 2;
+
+  int                    filled;
+  logic                  shifting;
+  logic [1:0][WIDTH-1:0] ends;
+  logic [1:0][WIDTH-1:0] ends_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled <= 0;
+    end else if (in_valid && filled < FULL_WORDS) begin
+      filled <= filled + 1;
+    end
+  end
+
+  // First and last stages, and what a shift loads into them
+  assign shifting  = in_valid && filled >= FULL_WORDS;
+  assign ends      = {stage[0], stage[DEPTH-1]};
+  assign ends_next = {in_data, (DEPTH == 1) ? in_data : stage[BEFORE_LAST]};
+
   a_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> stage[0] == $past(in_data) &&
-      (DEPTH == 1 || stage[DEPTH-1] == $past(stage[(DEPTH == 1) ? 0 : DEPTH-2])));
+  assert property (@(posedge clk) disable iff (!rst_n) shifting |=> ends == $past(ends_next));
 `endif
 
 endmodule
