@@ -33,6 +33,12 @@ SYNTH = gatesyn tools/synth.tcl $(1) $(2) $(3) $(JOBS) $(SLOW_LIBERTY)
 SIM = poppy sim $(addprefix -f ,$(1)) $(2) $(addprefix -I ,$(3)) \
       --top $(TB_TOP) --seed $(4) --two-state=random:$(4) --two-state-module $(TOP) $(5)
 
+# $(call SIM_UNIT,TOP,FILE_LISTS,C_FILES,INCLUDE_DIRS,DEFINES,SEED,PLUSARGS)
+# Unit testbenches run in four states throughout, so that a register read
+# before it is loaded shows as unknown.
+SIM_UNIT = poppy sim $(addprefix -f ,$(2)) $(3) $(addprefix -I ,$(4)) \
+           $(addprefix +define+,$(5)) --top $(1) --seed $(6) $(7)
+
 # ----------------------------------------------------------------------------
 # Presence and versions
 # ----------------------------------------------------------------------------
