@@ -291,7 +291,10 @@ test-tb:
 	done; \
 	wait
 
-# Top-level testbench in the simulator, at 16 symbols
+# Top-level testbench in the simulator, at 16 symbols, then the MLSE,
+# adaptation and histogram unit testbenches there, one seed each
+SIM_UNIT_SEED := 1
+
 test-sim:
 	@echo "testbench in the simulator"
 	@$(RECORD); \
@@ -303,7 +306,14 @@ test-sim:
 	  name=$${word%%:*}; seed=$${word##*:}; \
 	  record sim/$$word "TEST PASSED $$name $$seed" \
 	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
-	done
+	done; \
+	seed=$(SIM_UNIT_SEED); \
+	record sim/mlse16:$$seed "PASS tb_mlse" \
+	  $(call SIM_UNIT,tb_mlse,$(MLSE_UNIT_LIST),dv/unit/mlse/tb_mlse_dpi.c $(MODEL_C),$(C_INCLUDES),FR_SYMBOLS=16,$$seed,+seed=$$seed); \
+	record sim/adapt16:$$seed "PASS tb_adapt" \
+	  $(call SIM_UNIT,tb_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=16,$$seed,+seed=$$seed); \
+	record sim/hist16:$$seed "PASS tb_hist" \
+	  $(call SIM_UNIT,tb_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=16,$$seed,+seed=$$seed)
 
 # A known failure matches the whole label or the part behind the folder.
 test-summary:
