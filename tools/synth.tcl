@@ -84,8 +84,14 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# The inner stages guide the equivalence check, and leave the netlist as it is.
 file mkdir $out_dir
-synthesize
+if {[info exists ::env(FR_SYNTH_STAGES)] && $::env(FR_SYNTH_STAGES) == 1} {
+  file delete -force $out_dir/stages
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt

@@ -25,6 +25,25 @@ ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --portable \
 SYNTH = gatesyn tools/synth.tcl $(1) $(2) $(3) $(JOBS) $(SLOW_LIBERTY)
 
 # ----------------------------------------------------------------------------
+# Place and route
+# ----------------------------------------------------------------------------
+# $(call PNR,CONFIG,WORK_DIR,CORES)
+# The stock flow runs on the router from the synthesized netlist, which the
+# config names. abc can hang under a long TMPDIR, so it is set to /tmp.
+PNR = env OPENROAD_EXE=$$(command -v laypnr) TMPDIR=/tmp \
+      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+      DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) NUM_CORES=$(3) finish
+
+# ----------------------------------------------------------------------------
+# Equivalence check
+# ----------------------------------------------------------------------------
+# $(call EQUIV,WORK_DIR,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES)
+# Writes the reference of the RTL and proves the netlist against it, guided by
+# the inner stages of synthesis. Only exit 0 is a proof.
+EQUIV_WALL ?= 3600
+EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4) $(JOBS) $(EQUIV_WALL) $(5)
+
+# ----------------------------------------------------------------------------
 # Simulator
 # ----------------------------------------------------------------------------
 # $(call SIM,FILE_LISTS,C_FILES,INCLUDE_DIRS,SEED,PLUSARGS)
@@ -32,6 +51,12 @@ SYNTH = gatesyn tools/synth.tcl $(1) $(2) $(3) $(JOBS) $(SLOW_LIBERTY)
 # assertion. The design starts from random two-state values drawn by the seed.
 SIM = poppy sim $(addprefix -f ,$(1)) $(2) $(addprefix -I ,$(3)) \
       --top $(TB_TOP) --seed $(4) --two-state=random:$(4) --two-state-module $(TOP) $(5)
+
+# $(call GATE_SIM,TOP,FILES,FILE_LISTS,C_FILES,INCLUDE_DIRS,SEED,PLUSARGS)
+# A netlist with the kit's cell models, without their delays and timing
+# checks. Every register starts unknown.
+GATE_SIM = poppy sim -nospecify $(2) $(addprefix -f ,$(3)) $(4) $(addprefix -I ,$(5)) \
+           --top $(1) --seed $(6) $(7)
 
 # ----------------------------------------------------------------------------
 # Presence and versions

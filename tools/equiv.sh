@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# ============================================================================
+# equiv.sh
+# eqcheck of a netlist against the RTL
+# ============================================================================
+#
+# equiv.sh WORK_DIR FILE_LIST NETLIST STAGES_DIR THREADS WALL_SECONDS LIBERTY..
+#
+# Only exit 0 of eqcheck counts as proved, so its code is passed on as it is.
+
+set -u -o pipefail
+
+work=$1
+file_list=$2
+netlist=$3
+stages=$4
+threads=$5
+wall=$6
+shift 6
+libraries=("$@")
+
+mkdir -p "$work"
+
+# ----------------------------------------------------------------------------
+# Reference
+# ----------------------------------------------------------------------------
+lib_options=()
+for library in "${libraries[@]}"; do
+  lib_options+=(--lib "$library")
+done
+
+if ! gatesyn ref --top fr_top "${lib_options[@]}" -o "$work/ref.v" \
+    --findings "$work/findings.txt" -f "$file_list" > "$work/ref.log" 2>&1; then
+  tail -20 "$work/ref.log"
+  exit 5
+fi
+
+# ----------------------------------------------------------------------------
+# Job
+# ----------------------------------------------------------------------------
+quoted=()
+for library in "${libraries[@]}"; do
+  quoted+=("'$library'")
+done
+liberty_list=$(IFS=,; echo "${quoted[*]}")
+
+cat > "$work/job.yaml" << EOF
+input_paths:
+  - ['$work/ref.v', '$work/ref.v.boxes']
+  - ['$netlist', '$work/ref.v.boxes']
+verilog_design1_top: 'fr_top'
+verilog_design2_top: 'fr_top'
+liberty_files: [$liberty_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['$stages']
+threads: $threads
+budget_wall_s: $wall
+report_json: '$work/report.json'
+log_file: '$work/eqcheck.log'
+EOF
+
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
+eqcheck --config "$work/job.yaml" > "$work/run.log" 2>&1
+status=$?
+tail -5 "$work/run.log"
+exit $status
