@@ -1,6 +1,6 @@
 # ============================================================================
 # Makefile
-# Lint, tests, elaboration, proofs and synthesis of Finfoot-RX
+# Lint, tests, proofs, synthesis and layout of Finfoot-RX
 # ============================================================================
 
 SHELL     := /bin/bash
@@ -371,6 +371,90 @@ synth:
 	  exit 1; \
 	fi; \
 	cat $(SYNTH_DIR)/report.txt
+
+# ----------------------------------------------------------------------------
+# Layout, equivalence and netlist tests at 16 symbols
+# ----------------------------------------------------------------------------
+# These run outside CI. The layout takes PNR_CORES cores, JOBS by default.
+PNR_SIZE       := 16
+PNR_CORES      ?= $(JOBS)
+PNR_CONFIG     := syn/config.mk
+PNR_DIR        := $(BUILD)/pnr
+PNR_SYNTH_DIR  := $(BUILD)/synth/$(PNR_SIZE)
+PNR_NETLIST    := $(PNR_SYNTH_DIR)/$(TOP).v
+PNR_STAGES     := $(PNR_SYNTH_DIR)/stages
+PNR_VARIANT    := asap7/$(TOP)_$(PNR_SIZE)/base
+PNR_REPORTS    := $(PNR_DIR)/reports/$(PNR_VARIANT)
+PNR_LOGS       := $(PNR_DIR)/logs/$(PNR_VARIANT)
+ROUTED_NETLIST := $(PNR_DIR)/results/$(PNR_VARIANT)/6_final.v
+EQUIV_DIR      := $(BUILD)/equiv
+
+# The kit's cell models for netlist simulation
+ASAP7_CELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS       := $(wildcard $(ASAP7_CELL_MODELS)/asap7sc7p5t_*_RVT_*.v) \
+                     $(ASAP7_CELL_MODELS)/empty.v $(MACRO_MODELS)
+
+# The testbench reads the netlist through the package of the RTL, whose types
+# fit the netlist's flattened ports bit for bit.
+GATE_LIST     := dv/netlist/netlist_$(PNR_SIZE).f
+GATE_DIR      := $(BUILD)/netlist
+GATE_TESTS    := tb_lock_minus:1
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv pnr-netlist
+
+pnr: pnr-layout pnr-equiv pnr-netlist
+
+# Synthesis with the inner stages that guide the equivalence check
+pnr-synth:
+	@FR_SYNTH_STAGES=1 $(MAKE) --no-print-directory synth SYNTH_SIZE=$(PNR_SIZE)
+
+pnr-layout: pnr-synth
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
+	@echo "layout of the $(PNR_SIZE)-symbol build on $(PNR_CORES) cores"
+	@if ! $(call PNR,$(PNR_CONFIG),$(PNR_DIR),$(PNR_CORES)) \
+	    FR_NETLIST=$(abspath $(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1; then \
+	  tail -30 $(PNR_DIR)/flow.log; \
+	  exit 1; \
+	fi
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	@python3 syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# The synthesized and the routed netlist, each against the RTL
+pnr-equiv: pnr-layout
+	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)
+	@status=0; \
+	for netlist in synth:$(PNR_NETLIST) routed:$(ROUTED_NETLIST); do \
+	  name=$${netlist%%:*}; file=$${netlist#*:}; \
+	  if $(call EQUIV,$(EQUIV_DIR)/$$name,$(call RTL_LIST,$(PNR_SIZE)),$$file,$(PNR_STAGES),$(SLOW_LIBERTY)) \
+	      > $(EQUIV_DIR)/$$name.log 2>&1; then \
+	    echo "  equivalence $$name: pass"; \
+	  else \
+	    echo "  equivalence $$name: FAILED (exit $$?), see $(EQUIV_DIR)/$$name.log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# The synthesized netlist in the simulator from unknown state: a locked slicer
+# run against the model, and the reset test of the outputs and registers
+pnr-netlist: pnr-synth
+	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
+	@status=0; \
+	for word in $(GATE_TESTS) tb_reset:1; do \
+	  name=$${word%%:*}; seed=$${word##*:}; \
+	  if [ $$name = tb_reset ]; then top=fr_tb_reset; else top=$(TB_TOP); fi; \
+	  log=$(GATE_DIR)/$$name.$$seed.log; \
+	  if $(call GATE_SIM,$$top,$(GATE_MODELS) $(PNR_NETLIST),$(GATE_LIST),$(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)) \
+	      > $$log 2>&1 && grep -q "^TEST PASSED $$name $$seed" $$log; then \
+	    echo "  netlist $$word: pass"; \
+	  else \
+	    echo "  netlist $$word: FAILED, see $$log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Housekeeping

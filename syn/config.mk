@@ -1,0 +1,59 @@
+# ============================================================================
+# config.mk
+# Layout settings of the 16-symbol build on ASAP7
+# ============================================================================
+
+FR_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+FR_ROOT     := $(abspath $(FR_SYN_DIR)/..)
+FR_NETLIST  ?= $(FR_ROOT)/build/synth/16/fr_top.v
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = fr_top
+export DESIGN_NICKNAME     = fr_top_16
+
+# The netlist of synthesis stands in for the flow's own synthesis step, and
+# the layout reads the same constraints.
+export VERILOG_FILES       = $(FR_NETLIST)
+export SYNTH_NETLIST_FILES = $(FR_NETLIST)
+export SDC_FILE            = $(FR_SYN_DIR)/fr_top.sdc
+
+# The reset nets are buffered from placement on, so recovery and removal are
+# timed at the reset pins as well.
+export FR_RESET_TREE       = 1
+
+# ----------------------------------------------------------------------------
+# Histogram register files
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# The platform's register files carry no layout, so their GDS cells stay empty.
+export GDS_ALLOW_EMPTY     = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# The macro Liberty file holds one corner, and is read at both.
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION    = 50
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 2 2
+export MACRO_PLACEMENT_TCL = $(FR_SYN_DIR)/macros.tcl
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+# Slack by corner, routing and size after the final extraction
+export POST_FINAL_REPORT_TCL = $(FR_SYN_DIR)/signoff.tcl
