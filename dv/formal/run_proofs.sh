@@ -43,12 +43,29 @@ for proof in "$@"; do
   fi
 done
 
+# The tasks that took longest in the last run start first, so that the long
+# ones overlap. Tasks without an earlier time keep their order behind them.
+ordered=()
+while read -r seconds index; do
+  ordered+=("${entries[$index]}")
+done < <(
+  for index in "${!entries[@]}"; do
+    entry=${entries[$index]}
+    proof=${entry%%:*}
+    task=${entry#*:}
+    name=$(basename "$proof" .sby)
+    folder=$out/$name${task:+_$task}
+    seconds=$(sed -n 's/^Elapsed clock time.*(\([0-9]*\))$/\1/p' "$folder/PASS" 2> /dev/null)
+    echo "${seconds:-0} $index"
+  done | sort -k1,1nr -k2,2n
+)
+
 # ----------------------------------------------------------------------------
 # Runs, up to JOBS at a time
 # ----------------------------------------------------------------------------
 start=$(date +%s)
 running=0
-for entry in "${entries[@]}"; do
+for entry in "${ordered[@]}"; do
   proof=${entry%%:*}
   task=${entry#*:}
   name=$(basename "$proof" .sby)
