@@ -15,13 +15,14 @@ ASAP7 RVT cells at the slow corner with the constraints of
 ``syn/fr_top.sdc``, and ``make synth SYNTH_SIZE=16`` does the same for the
 16-symbol build. The clock is 2409 ps (415.04 MHz), and every port except the
 clock has an input or output delay of a fifth of the period (482 ps). The four
-histogram RAMs are the platform's ``fakeregfile_128x64`` macro, read from its
-Liberty file. The hierarchy of the units is kept so that each unit can be
-reported on its own, and the detector delay is reported with the top-level
-glue. The worst slack of a unit is taken over the register endpoints that it
-holds, timed with ideal clocks and with wires estimated from fan-out. The
-synthesis tool also gives a worst slack from its own layout estimate, which
-includes the clock tree and port buffers. No layout has been run.
+histogram RAMs, and at 128 symbols the detector delay, are built from the
+platform's ``fakeregfile_128x64`` macro, read from its Liberty file. The
+hierarchy of the units is kept so that each unit can be reported on its own,
+and the detector delay is reported with the top-level glue. The worst slack
+of a unit is taken over the register endpoints that it holds, timed with ideal
+clocks and with wires estimated from fan-out. The synthesis tool also gives a
+worst slack from its own layout estimate, which includes the clock tree and
+port buffers. No layout has been run.
 
 2 Results
 =========
@@ -36,44 +37,45 @@ release at each size.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,407
-     - 319
+     - 5,331
+     - 335
    * - ``fr_ingress``
-     - 60,192
-     - 215
+     - 60,970
+     - 276
    * - ``fr_ffe``
-     - 180,951
-     - 101
+     - 180,472
+     - 267
    * - ``fr_dfe``
-     - 54,368
-     - 523
+     - 54,850
+     - 491
    * - ``fr_decode``
-     - 2,063
-     - 1,459
+     - 2,069
+     - 1,495
    * - ``fr_prbs_check``
-     - 2,157
-     - 213
+     - 2,156
+     - 438
    * - ``fr_cdr``
-     - 22,295
-     - 177
+     - 22,572
+     - 0
    * - ``fr_mlse``
-     - 818,170
-     - 161
+     - 817,252
+     - 148
    * - ``fr_adapt``
-     - 7,144
-     - 532
+     - 7,181
+     - 468
    * - ``fr_hist``
-     - 1,874
-     - 651
+     - 1,904
+     - 290
    * - Top-level glue and detector delay
-     - 31,458
-     - 377
+     - 514
+     - 476
    * - Total
-     - 1,186,079
-     - 101
+     - 1,155,271
+     - 0
 
-The layout estimate gave a worst slack of 21 ps at 128 symbols, and the run
-took 413 s on four threads.
+The layout estimate gave a worst slack of 27 ps at 128 symbols, and the run
+took 1,156 s on two threads. The glue holds the five register file macros of
+the detector delay.
 
 .. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
    :header-rows: 1
@@ -82,44 +84,44 @@ took 413 s on four threads.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,382
-     - 202
+     - 5,449
+     - 418
    * - ``fr_ingress``
-     - 11,721
-     - 281
+     - 11,753
+     - 41
    * - ``fr_ffe``
-     - 23,825
-     - 142
+     - 23,389
+     - 132
    * - ``fr_dfe``
-     - 7,446
-     - 1,011
+     - 7,364
+     - 1,057
    * - ``fr_decode``
-     - 272
-     - 1,552
+     - 262
+     - 1,387
    * - ``fr_prbs_check``
-     - 654
-     - 750
+     - 648
+     - 739
    * - ``fr_cdr``
-     - 3,549
-     - 127
+     - 3,516
+     - 77
    * - ``fr_mlse``
-     - 112,637
-     - 255
+     - 112,385
+     - 277
    * - ``fr_adapt``
-     - 4,128
-     - 476
+     - 4,166
+     - 469
    * - ``fr_hist``
-     - 1,102
-     - 579
+     - 1,135
+     - 562
    * - Top-level glue and detector delay
-     - 4,719
-     - 393
+     - 7,953
+     - 437
    * - Total
-     - 175,435
-     - 127
+     - 178,020
+     - 41
 
-The layout estimate gave a worst slack of 152 ps at 16 symbols, and the run
-took 36 s. The MLSE has one block at this size against eight at 128 symbols,
+The layout estimate gave a worst slack of 98 ps at 16 symbols, and the run
+took 178 s on two threads. The detector delay is held in flops at this size. The MLSE has one block at this size against eight at 128 symbols,
 so it keeps 14 percent of its cells.
 
 3 Timing fixes
