@@ -93,7 +93,13 @@ module tb_slip;
     void'($urandom(seed));
     shuffle_order();
 
-    // A reset with a real falling edge before traffic
+    // Resets before traffic
+    // The harness holds rst_n low from time 0, so from a random start no
+    // asynchronous reset fires before the first edge, whose assertion attempts
+    // then sample the start state. Force rst_n high until time 1 to give every
+    // register a falling edge first.
+    force u_harness.rst_n = 1'b1;
+    #1 release u_harness.rst_n;
     repeat (2) @(posedge clk);
     #1 reset_request = 1'b1;
     repeat (2) @(posedge clk);
