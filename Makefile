@@ -291,8 +291,8 @@ test-tb:
 	done; \
 	wait
 
-# Top-level testbench in the simulator, at 16 symbols, then the MLSE,
-# adaptation and histogram unit testbenches there, one seed each
+# Top-level testbench in the simulator, at 16 symbols, then the DFE, slip
+# stage, MLSE, adaptation and histogram unit testbenches there, one seed each
 SIM_UNIT_SEED := 1
 
 test-sim:
@@ -308,6 +308,12 @@ test-sim:
 	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
 	done; \
 	seed=$(SIM_UNIT_SEED); \
+	record sim/dfe16:$$seed "PASS tb_dfe" \
+	  $(call SIM_UNIT,tb_dfe,$(DFE_UNIT_LIST),,,FR_SYMBOLS=16,$$seed); \
+	record sim/slip16:$$seed "PASS tb_slip" \
+	  $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=16,$$seed,+seed=$$seed); \
+	record sim/slip4:$$seed "PASS tb_slip" \
+	  $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=4 FR_GROUPS=4,$$seed,+seed=$$seed); \
 	record sim/mlse16:$$seed "PASS tb_mlse" \
 	  $(call SIM_UNIT,tb_mlse,$(MLSE_UNIT_LIST),dv/unit/mlse/tb_mlse_dpi.c $(MODEL_C),$(C_INCLUDES),FR_SYMBOLS=16,$$seed,+seed=$$seed); \
 	record sim/adapt16:$$seed "PASS tb_adapt" \
