@@ -61,8 +61,9 @@ module fr_word_delay #(
   // --------------------------------------------------------------------------
   // Ring
   // --------------------------------------------------------------------------
-  // Read on every clock, bubbles included, because the register file macro
-  // gives unknown data after a clock without a read.
+  // Read on every clock out of reset, bubbles included, because the register
+  // file macro gives unknown data after a clock without a read. Both ports
+  // stay idle in reset, where the row pointer may not yet hold a row.
   logic [WIDTH-1:0] ring_data;
 
   fr_ram_1r1w #(
@@ -70,10 +71,10 @@ module fr_word_delay #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk          (clk),
-      .read_enable  (1'b1),
+      .read_enable  (rst_n),
       .read_address (read_row),
       .read_data    (ring_data),
-      .write_enable (in_valid),
+      .write_enable (in_valid && rst_n),
       .write_address(write_row),
       .write_data   (in_data)
   );

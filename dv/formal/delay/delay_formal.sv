@@ -36,6 +36,14 @@ module delay_formal #(
   assign rst_n    = initialized && !reset_request;
   assign in_valid = rst_n && valid_request;
 
+  // The ring reads nothing in reset, so its read data is live from the second
+  // step out of reset
+  logic read_live = 1'b0;
+
+  always_ff @(posedge clk) begin
+    read_live <= rst_n;
+  end
+
   // --------------------------------------------------------------------------
   // Word delay
   // --------------------------------------------------------------------------
@@ -153,7 +161,7 @@ module delay_formal #(
   assert property (@(posedge clk) !rst_n || filled || int'(u_delay.write_row) == int'(seen));
 
   a_read_ahead :
-  assert property (@(posedge clk) !rst_n || u_delay.ring_data == ahead_word);
+  assert property (@(posedge clk) !rst_n || !read_live || u_delay.ring_data == ahead_word);
 
   a_tracked_in_flight :
   assert property (@(posedge clk) !rst_n || !tracking || int'(words_after) < int'(seen));
