@@ -51,7 +51,7 @@ module fr_tb;
 
   localparam int DATA_CHUNKS = WORD_BITS / 32;
 
-  fr_tb_adapt_tests env;
+  fr_tb_unit_tests env;
   apb_phase_t     apb_phase;
   fr_tb_apb_item  apb_active;
   int             apb_idle_left;
