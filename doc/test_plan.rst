@@ -262,20 +262,22 @@ The rows below cover section 7.
      - Cover points
    * - Seeding, lock from the next word, one word in PAM4 and two in NRZ at
        16 symbols
-     - ``tb_prbs_status``, ``tb_prbs_bad_words`` (seeding words per reseed),
-       ``tb_mode_switch``
+     - ``tb_prbs_reference`` (a serial checker in the testbench against every
+       snapshot and ``STATUS`` read, every line code), ``tb_prbs_status``,
+       ``tb_prbs_bad_words`` (seeding words per reseed), ``tb_mode_switch``
      - Lock reached in PAM4, lock reached after two NRZ words
    * - Reseed after ``BAD_WORDS`` bad words in a row, ``BAD_WORDS`` of 0 and
        255, ``WORD_ERRORS`` above the word
      - ``tb_prbs_bad_words`` (locked words against reseeds for 1, 2, 3, 4, 5,
-       8 and 255), ``tb_prbs``
+       8 and 255), ``tb_prbs_reference`` (sporadic errors, ``BAD_WORDS`` 0 to
+       4, ``WORD_ERRORS`` 1 to 8), ``tb_prbs``
      - Reseed counted, bad word followed by a good word
    * - ``RESEED`` command and ``STATUS.PRBS_LOCKED`` timing
-     - ``tb_prbs_status``, ``tb_prbs``
+     - ``tb_prbs_reference``, ``tb_prbs_status``, ``tb_prbs``
      - Reseed landing on the edge of a word
    * - Snapshot of every counter at one edge, clear, both in one write
-     - ``tb_counters``, ``tb_ffe_cursor_shift``, ``tb_drift_loss``,
-       ``tb_prbs_bad_words``
+     - ``tb_counters``, ``tb_ffe_cursor_shift``, ``tb_prbs_reference``,
+       ``tb_drift_loss``, ``tb_prbs_bad_words``
      - Snapshot and clear in one write
    * - Counter saturation
      - None. Every counter needs at least 2^32 counts, which no simulation
@@ -513,6 +515,6 @@ tests and against its own reading of the specification by
 ``fr_target_selftest``. The tests of section 3.1 to 3.6 that compute their
 own expected values (``tb_trim_extremes``, ``tb_order_align``,
 ``tb_ffe_cursor_shift``, ``tb_apply_static``, ``tb_rx_bit_order``,
-``tb_prbs_bad_words`` and ``tb_reg_strobes``) give those two readings a third
+``tb_prbs_bad_words``, ``tb_prbs_reference`` and ``tb_reg_strobes``) give those two readings a third
 one. ``CNT_PRBS_BITS_HI`` stays 0 in every test for the same reason as the
 saturation, because its first count needs 2^32 checked bits.

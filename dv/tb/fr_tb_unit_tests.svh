@@ -32,6 +32,19 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   int          trim_halves;
   int          ffe_high;
   int          ffe_low;
+  int          z_beyond;
+
+  // PRBS_CTRL writes, snapshots and STATUS reads of the reference run
+  data_t       prbs_register;
+  int          prbs_write_edges    [$];
+  data_t       prbs_write_values   [$];
+  bit          prbs_write_reseed   [$];
+  int          prbs_count_from;
+  int          prbs_snapshot_edges [$];
+  int          prbs_snapshot_from  [$];
+  counts_t     prbs_snapshot_counts[$];
+  int          prbs_status_edges   [$];
+  bit          prbs_status_locked  [$];
   // verilog_format: on
 
   function new(string test_name, int unsigned seed, string cases_dir);
@@ -47,6 +60,9 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     trim_halves      = 0;
     ffe_high         = 0;
     ffe_low          = 0;
+    z_beyond         = 0;
+    prbs_register    = 32'h0004_0000 | data_t'(SYMBOLS / 2);
+    prbs_count_from  = 0;
   endfunction
 
   // ==========================================================================
@@ -164,6 +180,7 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     int m;
     static_extend(word + 1);
     m = SYMBOLS * word + word % SYMBOLS;
+    if (static_z[m] > 127 || static_z[m] < -128) z_beyond++;
     return 256 * static_d[m] + saturate8(static_z[m]) + 128;
   endfunction
 
@@ -536,8 +553,8 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
         "tb: %0d rounds, %0d words against the serial datapath, %0d bins read, %0d saturated outputs counted",
         static_rounds, static_compared, static_bins_read, static_saturated);
     $display(
-        "tb: trims above 127 %0d, below -128 %0d, on a half %0d, FFE outputs above 127 %0d, below -128 %0d",
-        trim_high, trim_low, trim_halves, ffe_high, ffe_low);
+        "tb: trims above 127 %0d, below -128 %0d, on a half %0d, FFE outputs above 127 %0d, below -128 %0d, binned z beyond 8 bits %0d",
+        trim_high, trim_low, trim_halves, ffe_high, ffe_low, z_beyond);
     if (flavour == "trim") begin
       require(trim_high > 0 && trim_low > 0 && trim_halves > 0, "trim extremes not reached");
     end
@@ -710,6 +727,219 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   endtask
 
   // ==========================================================================
+  // PRBS checker against a serial checker of the testbench
+  // ==========================================================================
+  // A checker written from section 7.1 runs over the rx_data words after the
+  // run, with the PRBS_CTRL writes at their landing edges, and every snapshot
+  // and STATUS read of the run is compared with it. BAD_WORDS changes only
+  // with a RESEED, so no run of bad words is cut by a new value.
+  task prbs_control(data_t value, strb_t strb);
+    fr_tb_apb_item item;
+    item = post(1'b1, FR_PRBS_CTRL, value, strb, 0);
+    finish(item);
+    prbs_register = merge_strobes(prbs_register, value, strb) & 32'h00FF_01FF;
+    prbs_write_edges.push_back(item.edge_landed);
+    prbs_write_values.push_back(prbs_register);
+    prbs_write_reseed.push_back(strb[3] && value[31]);
+  endtask
+
+  task prbs_snapshot(bit clear);
+    fr_tb_apb_item item;
+    counts_t       counts;
+    item = post(1'b1, FR_CNT_CTRL, CNT_CTRL_SNAPSHOT | (clear ? CNT_CTRL_CLEAR : 0), 4'hF, 0);
+    finish(item);
+    read_counters(counts);
+    prbs_snapshot_edges.push_back(item.edge_landed);
+    prbs_snapshot_from.push_back(prbs_count_from);
+    prbs_snapshot_counts.push_back(counts);
+    if (clear) prbs_count_from = item.edge_landed - COUNT_LATENCY;
+  endtask
+
+  task prbs_status_read(int idle);
+    fr_tb_apb_item item;
+    item = post(1'b0, FR_STATUS, '0, '0, 0, idle);
+    finish(item);
+    prbs_status_edges.push_back(item.edge_landed);
+    prbs_status_locked.push_back(item.rdata[1]);
+  endtask
+
+  // Counts of every word, by its r edge, and the checker state after it
+  function void prbs_replay(int first_record, bit nrz, output int word_errors[int],
+                            output int word_bits[int], output int word_reseeds[int],
+                            output bit locked_after[int]);
+    bit    history[$];
+    bit    seeding;
+    int    taken;
+    int    run;
+    int    next_write;
+    data_t control;
+    seeding    = 1'b1;
+    taken      = 0;
+    run        = 0;
+    next_write = 0;
+    control    = 32'h0004_0000 | data_t'(SYMBOLS / 2);
+    for (int r = first_record; r < outputs.size(); r++) begin
+      int at_edge;
+      int errors;
+      int bits;
+      bit reseed;
+      at_edge = outputs[r].at_edge;
+      reseed  = 1'b0;
+      while (next_write < prbs_write_edges.size() && prbs_write_edges[next_write] <= at_edge) begin
+        control = prbs_write_values[next_write];
+        if (prbs_write_reseed[next_write]) reseed = 1'b1;
+        next_write++;
+      end
+      if (reseed) begin
+        seeding = 1'b1;
+        taken   = 0;
+        run     = 0;
+      end
+      errors = 0;
+      bits   = 0;
+      for (int k = 0; k < (nrz ? SYMBOLS : 2 * SYMBOLS); k++) begin
+        bit received;
+        bit predicted;
+        received = nrz ? outputs[r].data[2*k] : outputs[r].data[k];
+        if (seeding) begin
+          history.push_back(received);
+        end else begin
+          predicted = history[history.size()-PRBS_TAP_LONG] ^ history[history.size()-PRBS_TAP_SHORT];
+          history.push_back(predicted);
+          if (received != predicted) errors++;
+          bits++;
+        end
+        if (history.size() > PRBS_TAP_LONG) void'(history.pop_front());
+      end
+      word_reseeds[at_edge] = 0;
+      if (seeding) begin
+        taken += nrz ? SYMBOLS : 2 * SYMBOLS;
+        if (taken >= PRBS_TAP_LONG) seeding = 1'b0;
+      end else begin
+        if (errors >= int'(control[8:0])) run++;
+        else run = 0;
+        if (control[23:16] != 0 && run >= int'(control[23:16])) begin
+          word_reseeds[at_edge] = 1;
+          seeding               = 1'b1;
+          taken                 = 0;
+          run                   = 0;
+        end
+      end
+      word_errors[at_edge]  = errors;
+      word_bits[at_edge]    = bits;
+      locked_after[at_edge] = !seeding;
+    end
+  endfunction
+
+  task test_prbs_reference();
+    fr_tb_config config_set;
+    bit          nrz;
+    bit          gray;
+    bit          precode;
+    int          first_record;
+    int          word_errors    [int];
+    int          word_bits      [int];
+    int          word_reseeds   [int];
+    bit          locked_after   [int];
+    longint      errors_total;
+    longint      reseeds_total;
+    int          status_checked;
+    line_code_of_seed(nrz, gray, precode);
+    reset_block(rng.range(2, 6));
+    keep_outputs  = 1'b1;
+    prbs_register = 32'h0004_0000 | data_t'(SYMBOLS / 2);
+    config_set    = clean_config(nrz, gray, precode);
+    load_config(config_set);
+    first_record = outputs.size();
+    set_dp_reset(1'b0);
+    cycles(RELEASE_LATENCY + RX_LATENCY + DETECT_DELAY + 4);
+    prbs_snapshot(1'b1);
+
+    for (int round = 0; round < 60; round++) begin
+      // STATUS is read back to back after a RESEED, where PRBS_LOCKED is low
+      // for one or two edges only
+      case (rng.range(
+          0, 7
+      ))
+        0: begin
+          prbs_control(PRBS_CTRL_RESEED | data_t'({8'(rng.range(0, 4)), 7'h0, 9'(rng.range(1, 3))}),
+                       4'hF);
+          for (int i = 0; i < 8; i++) prbs_status_read(i == 0 ? rng.range(0, 1) : 0);
+        end
+        1: prbs_control(data_t'(rng.range(1, 6)) | (rng.next32() & 32'h7FFF_FE00), 4'b0011);
+        2: begin
+          prbs_control(PRBS_CTRL_RESEED | (rng.next32() & 32'h00FF_01FF), 4'b1000);
+          for (int i = 0; i < 8; i++) prbs_status_read(i == 0 ? rng.range(0, 1) : 0);
+        end
+        3: prbs_snapshot(1'b0);
+        4: prbs_snapshot(1'b1);
+        5: for (int i = 0; i < rng.range(2, 8); i++) prbs_status_read(rng.range(0, 2));
+        default: cycles(rng.range(1, 40));
+      endcase
+    end
+    prbs_snapshot(1'b0);
+    set_dp_reset(1'b1);
+    cycles(8);
+
+    // Counters and STATUS against the serial checker
+    prbs_replay(first_record, nrz, word_errors, word_bits, word_reseeds, locked_after);
+    errors_total  = 0;
+    reseeds_total = 0;
+    foreach (word_errors[r]) begin
+      errors_total += longint'(word_errors[r]);
+      reseeds_total += longint'(word_reseeds[r]);
+    end
+    foreach (prbs_snapshot_edges[i]) begin
+      counts_t expected;
+      expected.prbs_err    = 0;
+      expected.prbs_bits   = 0;
+      expected.prbs_reseed = 0;
+      foreach (word_errors[r]) begin
+        if (r < prbs_snapshot_from[i] || r > prbs_snapshot_edges[i] - COUNT_LATENCY - 1) continue;
+        expected.prbs_err += longint'(word_errors[r]);
+        expected.prbs_bits += longint'(word_bits[r]);
+        expected.prbs_reseed += longint'(word_reseeds[r]);
+      end
+      require(
+          prbs_snapshot_counts[i].prbs_err == expected.prbs_err &&
+                  prbs_snapshot_counts[i].prbs_bits == expected.prbs_bits &&
+                  prbs_snapshot_counts[i].prbs_reseed == expected.prbs_reseed,
+          $sformatf(
+          "snapshot at edge %0d: %0d errors, %0d bits, %0d reseeds, the serial checker gives %0d %0d %0d",
+          prbs_snapshot_edges[i],
+          prbs_snapshot_counts[i].prbs_err,
+          prbs_snapshot_counts[i].prbs_bits,
+          prbs_snapshot_counts[i].prbs_reseed,
+          expected.prbs_err,
+          expected.prbs_bits,
+          expected.prbs_reseed
+          ));
+    end
+    status_checked = 0;
+    foreach (prbs_status_edges[i]) begin
+      int r;
+      r = prbs_status_edges[i] - COUNT_LATENCY - 1;
+      if (!locked_after.exists(r)) continue;
+      require(prbs_status_locked[i] == locked_after[r], $sformatf(
+              "STATUS read at edge %0d: PRBS_LOCKED %0d, the serial checker gives %0d after the word of edge %0d",
+              prbs_status_edges[i],
+              prbs_status_locked[i],
+              locked_after[r],
+              r
+              ));
+      status_checked++;
+    end
+    $display(
+        "tb: serial checker: %0d words, %0d errors, %0d reseeds, %0d snapshots and %0d STATUS reads compared",
+        word_errors.size(), errors_total, reseeds_total, prbs_snapshot_edges.size(),
+        status_checked);
+    require(errors_total > 0 && reseeds_total > 0, "the run made no PRBS error or no reseed");
+    drain();
+    check_accounting(1'b0);
+    pass(500);
+  endtask
+
+  // ==========================================================================
   // Byte strobes on every register
   // ==========================================================================
   // The datapath stays in reset, so every register holds what the accepted
@@ -868,6 +1098,11 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
         model_set("tx_random", 1);
         watchdog_limit = 40000;
       end
+      "tb_prbs_reference": begin
+        line_code_of_seed(nrz, gray, precode);
+        set_line_code(nrz, gray, precode);
+        model_set("snr_db", nrz ? 7.5 : 15.5);
+      end
       "tb_reg_strobes": begin
         start("tb_clean.scn");
         watchdog_limit = 60000;
@@ -884,6 +1119,7 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
       "tb_apply_static":     test_static("apply");
       "tb_rx_bit_order":     test_rx_bit_order();
       "tb_prbs_bad_words":   test_prbs_bad_words();
+      "tb_prbs_reference":   test_prbs_reference();
       "tb_reg_strobes":      test_reg_strobes();
       default:               super.run();
     endcase

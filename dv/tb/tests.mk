@@ -94,15 +94,15 @@ TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
 # ----------------------------------------------------------------------------
 # Unit rules against expected values of the testbench's own
 # ----------------------------------------------------------------------------
-# tb_rx_bit_order takes its line code from the seed, 1 to 6
+# tb_rx_bit_order and tb_prbs_reference take their line code from the seed, 1 to 6
 TB_UNIT := tb_trim_extremes tb_order_align tb_ffe_cursor_shift tb_apply_static \
            tb_prbs_bad_words tb_reg_strobes
 
 TB_TESTS_16 += $(foreach test,$(TB_UNIT),$(test):1 $(test):2) \
-               $(foreach seed,1 2 3 4 5 6,tb_rx_bit_order:$(seed))
+               $(foreach seed,1 2 3 4 5 6,tb_rx_bit_order:$(seed) tb_prbs_reference:$(seed))
 
 TB_TESTS_128 += tb_order_align:3 tb_ffe_cursor_shift:3 tb_apply_static:3 \
-                tb_prbs_bad_words:3 tb_rx_bit_order:4 tb_rx_bit_order:5
+                tb_prbs_bad_words:3 tb_rx_bit_order:4 tb_rx_bit_order:5 tb_prbs_reference:3
 
 # ----------------------------------------------------------------------------
 # Known failures
