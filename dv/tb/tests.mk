@@ -104,6 +104,8 @@ TB_TESTS_16 += $(foreach test,$(TB_UNIT),$(test):1 $(test):2) \
 TB_TESTS_128 += tb_order_align:3 tb_ffe_cursor_shift:3 tb_apply_static:3 \
                 tb_prbs_bad_words:3 tb_rx_bit_order:4 tb_rx_bit_order:5 tb_prbs_reference:3
 
+TB_TESTS_SIM += tb_apply_static:1 tb_prbs_reference:2 tb_reg_strobes:1
+
 # ----------------------------------------------------------------------------
 # Known failures
 # ----------------------------------------------------------------------------
