@@ -120,7 +120,9 @@ slip stage of sections 4 and 6.2.
        ``tb_dp_reset``, ``tb_rst_n``, ``unit/slip``
      - ``ALIGN`` of 0 and of ``SYMBOLS - 1`` at a release
    * - Forward slip, fill above 0 and at 0 (bubble), backward slip
-     - ``tb_bubbles``, ``tb_manual_steps``, ``tb_wrap_full_scale``,
+     - ``tb_slip_static`` (manual ramps of two to four UI each way on
+       constant samples, every output word, bin and slip counter from the
+       aligned stream of the specification), ``tb_bubbles``, ``tb_manual_steps``, ``tb_wrap_full_scale``,
        ``tb_slip_after_dp_reset``, ``tb_slip_after_rst_n``,
        ``tb_mlse_bubbles``, ``unit/slip``, ``dv/formal/slip/slip.sby``
      - Forward slip with fill 0, forward slip with fill above 0, backward
@@ -514,7 +516,8 @@ a bin at its limit. The model is checked against the design by the top-level
 tests and against its own reading of the specification by
 ``fr_target_selftest``. The tests of section 3.1 to 3.6 that compute their
 own expected values (``tb_trim_extremes``, ``tb_order_align``,
-``tb_ffe_cursor_shift``, ``tb_apply_static``, ``tb_rx_bit_order``,
-``tb_prbs_bad_words``, ``tb_prbs_reference`` and ``tb_reg_strobes``) give those two readings a third
+``tb_ffe_cursor_shift``, ``tb_apply_static``, ``tb_slip_static``,
+``tb_rx_bit_order``, ``tb_prbs_bad_words``, ``tb_prbs_reference`` and
+``tb_reg_strobes``) give those two readings a third
 one. ``CNT_PRBS_BITS_HI`` stays 0 in every test for the same reason as the
 saturation, because its first count needs 2^32 checked bits.

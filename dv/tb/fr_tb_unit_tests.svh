@@ -19,6 +19,12 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   fr_tb_config static_sets   [int];
   int          static_trimmed[int][GROUPS];
   int          static_group  [int][GROUPS];
+  int          static_apply_edges[$];
+  int          static_apply_tags [$];
+  int          static_capture;
+  bit          static_forward[int];
+  int          static_kept_word[$];
+  int          static_kept_slot[$];
   int          static_y      [$];
   int          static_d      [$];
   int          static_z      [$];
@@ -85,8 +91,10 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   // the aligned stream, the FFE outputs, the DFE recurrence, the histogram
   // bins and the decoded words follow from the formulas alone. Each set is
   // kept under the APPLY count that the testbench tags its words with.
-  function void static_keep_set(int tag);
+  function void static_keep_set(int tag, int at_edge);
     static_sets[tag] = static_set.copy();
+    static_apply_edges.push_back(at_edge);
+    static_apply_tags.push_back(tag);
     for (int g = 0; g < GROUPS; g++) begin
       int product;
       static_trimmed[tag][g] = trim_sample(static_x[g], static_set.trim_offset[g],
@@ -101,6 +109,11 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   endfunction
 
   function void static_restart();
+    static_apply_edges.delete();
+    static_apply_tags.delete();
+    static_forward.delete();
+    static_kept_word.delete();
+    static_kept_slot.delete();
     static_y.delete();
     static_d.delete();
     static_z.delete();
@@ -117,14 +130,36 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     return tag;
   endfunction
 
-  // Held samples keep the trim and order of their own ADC word
+  // ADC word n, captured at edge t, is trimmed with the set of the last
+  // APPLY that landed at t - 3 or before
+  function int tag_of_adc_word(int word);
+    int tag;
+    tag = -1;
+    foreach (static_apply_edges[i]) begin
+      if (static_apply_edges[i] <= static_capture + word - 3) tag = static_apply_tags[i];
+    end
+    if (!static_sets.exists(tag)) fail($sformatf("ADC word %0d has no kept set", word));
+    return tag;
+  endfunction
+
+  // The aligned stream is the ordered stream without the slot 0 of every
+  // word with a forward slip, after the ALIGN zero samples. Held samples
+  // keep the trim and order of their own ADC word.
   function int aligned_sample(int m);
     int ordered;
+    int word;
     int tag;
     ordered = m - static_align;
     if (ordered < 0) return 0;
-    tag = tag_of_word(ordered / SYMBOLS);
-    return static_trimmed[tag][static_group[tag][ordered%GROUPS]];
+    while (static_kept_word.size() <= ordered) begin
+      word = static_kept_word.size() == 0 ? 0 : static_kept_word[$] + 1;
+      for (int slot = static_forward.exists(word) ? 1 : 0; slot < SYMBOLS; slot++) begin
+        static_kept_word.push_back(word);
+        static_kept_slot.push_back(slot);
+      end
+    end
+    tag = tag_of_adc_word(static_kept_word[ordered]);
+    return static_trimmed[tag][static_group[tag][static_kept_slot[ordered]%GROUPS]];
   endfunction
 
   function int post_cursor(fr_tb_config set, int d);
@@ -215,7 +250,7 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   // One round with the datapath held, then released and run. The output
   // words, CNT_WORDS, CNT_FFE_SAT and the histogram bins of the round are
   // checked against the serial datapath above.
-  task static_round(string what, int changes = 0);
+  task static_round(string what, int changes = 0, int ramp = 0);
     fr_tb_apb_item item;
     counts_t       counts;
     int            first_record;
@@ -231,14 +266,16 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     static_restart();
     write(FR_ALIGN, static_align, 4'hF, 0);
     load_config(static_set);
-    static_keep_set(apply_count);
+    static_keep_set(apply_count, 0);
     set_hist(1'b1, 1'b1);
     wait_hist_idle();
 
     first_record = outputs.size();
     set_dp_reset(1'b0);
-    release_edge = dp_release_edge;
+    release_edge   = dp_release_edge;
+    static_capture = release_edge + RELEASE_LATENCY;
     cycles(RELEASE_LATENCY + RX_LATENCY + DETECT_DELAY + rng.range(0, 4));
+    if (ramp != 0) ramp_code_by(ramp, 40);
     for (int change = 0; change < changes; change++) begin
       change_set(rng.range(0, 12));
       cycles(rng.range(0, 3) == 0 ? 0 : rng.range(1, 30));
@@ -253,6 +290,11 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     stop_edge = item.edge_landed;
     read_counters(counts);
     set_dp_reset(1'b1);
+    foreach (forward_edges[i]) begin
+      int capture;
+      capture = forward_edges[i] - RX_LATENCY;
+      if (capture >= static_capture) static_forward[capture-static_capture] = 1'b1;
+    end
 
     // Output words, each the decode of its own aligned word
     for (int r = first_record; r < outputs.size(); r++) begin
@@ -294,6 +336,25 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
             counts.words
             ));
     static_saturated += longint'(expected_sat);
+    require(counts.slip_forward == longint'(expected_events(forward_edges, snapshot_edge
+            )) && counts.slip_backward == longint'(expected_events(backward_edges, snapshot_edge
+            )) && counts.dropped == longint'(expected_events(bubble_edges, snapshot_edge)),
+            $sformatf(
+            "%s: slips %0d forward %0d backward %0d dropped, the slip rule gives %0d %0d %0d",
+            what,
+            counts.slip_forward,
+            counts.slip_backward,
+            counts.dropped,
+            expected_events(
+                forward_edges, snapshot_edge
+            ),
+            expected_events(
+                backward_edges, snapshot_edge
+            ),
+            expected_events(
+                bubble_edges, snapshot_edge
+            )
+            ));
 
     // Bins of the samples entered between the release and RUN cleared
     foreach (hist_entry_edges[i]) begin
@@ -383,7 +444,7 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     end
     item = post(1'b1, FR_CTRL, CTRL_APPLY, 4'hF, 0, idle);
     finish(item);
-    static_keep_set(apply_count);
+    static_keep_set(apply_count, item.edge_landed);
   endtask
 
   function int edge_value(int low, int high);
@@ -501,6 +562,19 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     random_mode();
   endfunction
 
+  // Slips under constant samples: ramps of the manual code of two to four
+  // UI either way, with a low ALIGN so that forward slips find the fill at 0
+  function int slip_ramp(int round);
+    int distance;
+    distance = 128 * rng.range(2, 4) + rng.range(0, 60);
+    return round % 2 == 0 ? distance : -distance;
+  endfunction
+
+  function void slip_round(int round);
+    order_round(round + 3);
+    static_align = round % 4 == 0 ? rng.range(0, SYMBOLS - 1) : rng.range(0, 1);
+  endfunction
+
   // Every cursor and every shift, with taps that saturate on both sides,
   // any h1 and thresholds in any order
   function void ffe_round(int round);
@@ -538,16 +612,18 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
       "trim":  rounds = 24;
       "order": rounds = SYMBOLS <= 16 ? SYMBOLS + 4 : 20;
       "apply": rounds = 16;
+      "slip":  rounds = 16;
       default: rounds = 32;
     endcase
     for (int round = 0; round < rounds; round++) begin
       case (flavour)
         "trim":  trim_round(round);
         "order": order_round(round);
+        "slip":  slip_round(round);
         default: ffe_round(round);
       endcase
       static_round($sformatf("%s round %0d", flavour, round), flavour == "apply" ? rng.range(1, 4
-                   ) : 0);
+                   ) : 0, flavour == "slip" ? slip_ramp(round) : 0);
     end
     $display(
         "tb: %0d rounds, %0d words against the serial datapath, %0d bins read, %0d saturated outputs counted",
@@ -558,12 +634,19 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     if (flavour == "trim") begin
       require(trim_high > 0 && trim_low > 0 && trim_halves > 0, "trim extremes not reached");
     end
+    if (flavour == "slip") begin
+      require(
+          forward_slips > 0 && backward_slips > 0 && bubbles > 0, $sformatf(
+          "%0d forward and %0d backward slips, %0d bubbles", forward_slips, backward_slips, bubbles
+          ));
+    end
     if (flavour == "ffe") begin
       require(static_saturated > 0 && ffe_high > 0 && ffe_low > 0,
               "FFE saturation not reached on both sides");
     end
     drain();
-    check_accounting(1'b0);
+    // Code ramps move the sampling instant by up to half a UI a step
+    check_accounting(flavour == "slip");
     pass(rounds * STATIC_RUN_WORDS);
   endtask
 
@@ -1085,7 +1168,8 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
     bit gray;
     bit precode;
     case (test_name)
-      "tb_trim_extremes", "tb_order_align", "tb_ffe_cursor_shift", "tb_apply_static": begin
+      "tb_trim_extremes", "tb_order_align", "tb_ffe_cursor_shift", "tb_apply_static",
+          "tb_slip_static": begin
         start("tb_silent.scn");
         watchdog_limit = 120000;
       end
@@ -1117,6 +1201,7 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
       "tb_order_align":      test_static("order");
       "tb_ffe_cursor_shift": test_static("ffe");
       "tb_apply_static":     test_static("apply");
+      "tb_slip_static":      test_static("slip");
       "tb_rx_bit_order":     test_rx_bit_order();
       "tb_prbs_bad_words":   test_prbs_bad_words();
       "tb_prbs_reference":   test_prbs_reference();

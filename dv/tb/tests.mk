@@ -96,12 +96,12 @@ TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
 # ----------------------------------------------------------------------------
 # tb_rx_bit_order and tb_prbs_reference take their line code from the seed, 1 to 6
 TB_UNIT := tb_trim_extremes tb_order_align tb_ffe_cursor_shift tb_apply_static \
-           tb_prbs_bad_words tb_reg_strobes
+           tb_slip_static tb_prbs_bad_words tb_reg_strobes
 
 TB_TESTS_16 += $(foreach test,$(TB_UNIT),$(test):1 $(test):2) \
                $(foreach seed,1 2 3 4 5 6,tb_rx_bit_order:$(seed) tb_prbs_reference:$(seed))
 
-TB_TESTS_128 += tb_order_align:3 tb_ffe_cursor_shift:3 tb_apply_static:3 \
+TB_TESTS_128 += tb_order_align:3 tb_ffe_cursor_shift:3 tb_apply_static:3 tb_slip_static:3 \
                 tb_prbs_bad_words:3 tb_rx_bit_order:4 tb_rx_bit_order:5 tb_prbs_reference:3
 
 TB_TESTS_SIM += tb_apply_static:1 tb_prbs_reference:2 tb_reg_strobes:1
