@@ -11,6 +11,7 @@ JOBS      ?= $(shell nproc)
 FLOW_HOME ?= /opt/orfs/flow
 
 VERILATOR := verilator
+VERILATOR_COVERAGE := verilator_coverage
 SLANG     := slang
 SBY       := sby
 CC        := gcc
@@ -35,7 +36,7 @@ SLOW_LIBERTY := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal synth clean
+.PHONY: all lint test elab coverage formal synth clean
 
 all: lint test elab
 
@@ -96,11 +97,26 @@ $(MODEL_LIB): $(MODEL_OBJ)
 	rm -f $@
 	ar rcs $@ $^
 
+# Coverage. The builds named in COVER_BUILDS carry line, branch and user
+# coverage, so their runs in make test leave the data that make coverage
+# merges. The 128-symbol top level is left out, because coverage lengthens its
+# build and run the most and every unit it holds is also measured at 16.
+COVER_BUILDS ?= tb16 unit_dfe unit_slip16 unit_slip4 unit_mlse16 unit_mlse128 \
+                unit_adapt16 unit_adapt128 unit_hist16 unit_hist128
+COVER_LIST   := dv/cover/cover.f
+COVER_DATA   := $(BUILD)/test/coverage
+COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-user -f $(COVER_LIST))
+
+# Every Verilator run names its own data file, which a build without coverage
+# ignores
+COVER_RUN = +verilator+coverage+file+$(COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
+
 VERILATOR_TB = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                -Wno-fatal --x-assign unique --x-initial unique \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
                $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
-               $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+               $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
+               $(call COVER_OPTS,tb$(1))
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
 
@@ -112,7 +128,8 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                 -Wno-fatal --x-assign unique --x-initial unique \
                 +define+FR_SYMBOLS=16 --top-module tb_dfe \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
-                $(LINT_WAIVE) -f $(DFE_UNIT_LIST)
+                $(LINT_WAIVE) -f $(DFE_UNIT_LIST) \
+                $(call COVER_OPTS,unit_dfe)
 
 # Slip stage unit testbench, at the layout size and the size of the proof
 SLIP_UNIT_LIST := dv/unit/slip/slip_unit.f
@@ -122,7 +139,8 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  $(2) --top-module tb_slip \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
-                 $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
+                 $(LINT_WAIVE) -f $(SLIP_UNIT_LIST) \
+                 $(call COVER_OPTS,unit_slip$(1))
 
 # MLSE unit testbench at both sizes, with the model's sliding block over DPI
 MLSE_UNIT_LIST := dv/unit/mlse/mlse_unit.f
@@ -138,7 +156,8 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  +define+FR_SYMBOLS=$(1) --top-module tb_mlse \
                  -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
-                 $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+                 $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
+                 $(call COVER_OPTS,unit_mlse$(1))
 
 # Adaptation unit testbench, at the layout and product sizes
 ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
@@ -149,7 +168,8 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                   -Wno-fatal --x-assign unique --x-initial unique \
                   +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
-                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST)
+                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST) \
+                  $(call COVER_OPTS,unit_adapt$(1))
 
 # Histogram unit testbench, at the layout and product sizes
 HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
@@ -159,7 +179,8 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  +define+FR_SYMBOLS=$(1) --top-module tb_hist \
                  -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
-                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST)
+                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST) \
+                 $(call COVER_OPTS,unit_hist$(1))
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
@@ -236,27 +257,32 @@ test-build:
 # DFE, slip stage, MLSE, adaptation and histogram unit testbenches
 test-unit:
 	@echo "unit testbenches"
+	@mkdir -p $(COVER_DATA)
 	@$(RECORD); \
 	record unit/dfe "PASS tb_dfe" $(DFE_UNIT_DIR)/Vtb_dfe +verilator+seed+1 \
-	  +verilator+rand+reset+2; \
+	  +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe); \
 	for size in 16 4; do \
 	  for seed in 1 2; do \
 	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/slip$${size}:$${seed}); \
 	  done; \
 	done; \
 	for size in 16 128; do \
 	  for seed in 1 2; do \
 	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/mlse$${size}:$${seed}); \
 	  done; \
 	  for seed in 1 2; do \
 	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/adapt$${size}:$${seed}); \
 	  done; \
 	  for seed in 1 2; do \
 	    record unit/hist$$size:$$seed "PASS tb_hist" $(call HIST_UNIT_DIR,$$size)/Vtb_hist \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/hist$${size}:$${seed}); \
 	  done; \
 	done
 
@@ -277,6 +303,7 @@ test-model:
 # lists start at 1.
 test-tb:
 	@echo "testbench at $(TB_SIZE) symbols"
+	@mkdir -p $(COVER_DATA)
 	@$(RECORD); \
 	if [ -z "$(strip $(TB_WORDS))" ]; then \
 	  record tb$(TB_SIZE)/TB_TESTS_$(TB_SIZE) '' false; \
@@ -287,7 +314,8 @@ test-tb:
 	  name=$${word%%:*}; seed=$${word##*:}; \
 	  slot; record tb$(TB_SIZE)/$$word "TEST PASSED $$name $$seed" \
 	    $(BUILD)/tb$(TB_SIZE)/Vtb $(call TB_RUN_ARGS,$$name,$$seed) \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 & \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call COVER_RUN,tb$(TB_SIZE)/$${name}:$${seed}) & \
 	done; \
 	wait
 
@@ -324,6 +352,29 @@ test-summary:
 	done < $(RESULTS); \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$((passed + failed)) -gt 0 ] && [ $$blocking -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Merges the data of the last make test, annotates the sources and reports
+# against the bar with the exclusions applied.
+COVER_OUT     := $(BUILD)/coverage
+COVER_EXCLUDE := dv/cover/exclusions
+COVER_REPORT  := dv/cover/fr_cover_report.py
+
+coverage:
+	@if [ ! -s $(RESULTS) ]; then echo "no test results in $(RESULTS)" >&2; exit 1; fi
+	@rm -rf $(COVER_OUT); mkdir -p $(COVER_OUT); \
+	data=$$(ls $(COVER_DATA)/*.dat 2>/dev/null); \
+	if [ -z "$$data" ]; then echo "no coverage data in $(COVER_DATA)" >&2; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(COVER_OUT)/merged.dat $$data > $(COVER_OUT)/merge.log 2>&1 || \
+	  { cat $(COVER_OUT)/merge.log; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(COVER_OUT)/annotated --annotate-points \
+	  $(COVER_OUT)/merged.dat > $(COVER_OUT)/annotate.log 2>&1 || \
+	  { cat $(COVER_OUT)/annotate.log; exit 1; }; \
+	python3 $(COVER_REPORT) $(COVER_OUT)/merged.dat $(RESULTS) $(COVER_DATA) $(COVER_EXCLUDE) \
+	  "$(COVER_BUILDS)" $(call RTL_LIST,128) $(call RTL_LIST,16) | tee $(COVER_OUT)/report.txt; \
+	exit $${PIPESTATUS[0]}
 
 # ----------------------------------------------------------------------------
 # Proofs
