@@ -102,7 +102,7 @@ $(MODEL_LIB): $(MODEL_OBJ)
 # merges. The 128-symbol top level is left out, because coverage lengthens its
 # build and run the most and every unit it holds is also measured at 16.
 COVER_BUILDS ?= tb16 unit_dfe unit_slip16 unit_slip4 unit_mlse16 unit_mlse128 \
-                unit_adapt16 unit_adapt128 unit_hist16 unit_hist128
+                unit_adapt16 unit_adapt128 unit_hist16 unit_hist128 unit_counters
 COVER_LIST   := dv/cover/cover.f
 COVER_DATA   := $(BUILD)/test/coverage
 COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-user -f $(COVER_LIST))
@@ -182,6 +182,17 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  $(LINT_WAIVE) -f $(HIST_UNIT_LIST) \
                  $(call COVER_OPTS,unit_hist$(1))
 
+# Counters unit testbench, at narrow widths that saturate in a short run
+COUNTERS_UNIT_LIST := dv/unit/counters/counters_unit.f
+COUNTERS_UNIT_DIR  := $(BUILD)/unit_counters
+
+VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                     -Wno-fatal --x-assign unique --x-initial unique \
+                     +define+FR_SYMBOLS=16 --top-module tb_counters \
+                     -Mdir $(COUNTERS_UNIT_DIR) -o Vtb_counters \
+                     $(LINT_WAIVE) -f $(COUNTERS_UNIT_LIST) \
+                     $(call COVER_OPTS,unit_counters)
+
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
 # exits 0 and, unless LINE is empty, a line of its log begins with LINE.
@@ -239,7 +250,8 @@ test-build:
 	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
 	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
 	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt \
-	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist; \
+	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist \
+	  $(COUNTERS_UNIT_DIR)/Vtb_counters; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
@@ -250,11 +262,12 @@ test-build:
 	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
 	build unit_hist16 $(call VERILATOR_HIST,16) & \
 	build unit_hist128 $(call VERILATOR_HIST,128) & \
+	build unit_counters $(VERILATOR_COUNTERS) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE, slip stage, MLSE, adaptation and histogram unit testbenches
+# DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches
 test-unit:
 	@echo "unit testbenches"
 	@mkdir -p $(COVER_DATA)
@@ -284,6 +297,11 @@ test-unit:
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	      $(call COVER_RUN,unit/hist$${size}:$${seed}); \
 	  done; \
+	done; \
+	for seed in 1 2; do \
+	  record unit/counters:$$seed "PASS tb_counters" $(COUNTERS_UNIT_DIR)/Vtb_counters \
+	    +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call COVER_RUN,unit/counters:$${seed}); \
 	done
 
 # C-only target programs of the model
