@@ -834,6 +834,23 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   endtask
 
   // ==========================================================================
+  // Gear count limit
+  // ==========================================================================
+  // The gear count stops at 2^16 - 1 clocks of closed loop, where a CLOCKS
+  // of 65535 hands over to the tracking gains
+  task test_cdr_gear_hold();
+    start_lock_link();
+    write(FR_CDR_ACQ, 65535, 4'hF, 0);
+    set_loop(1'b1);
+    cycles(66000);
+    write(FR_CDR_ACQ, 0, 4'hF, 0);
+    cycles(500);
+    drain();
+    check_accounting(1'b1);
+    pass(2000);
+  endtask
+
+  // ==========================================================================
   // Exit run of the rotation vote
   // ==========================================================================
   // Takeovers at -200 ppm with CLOSE_WORDS set in manual mode to four values
@@ -1204,6 +1221,10 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_cdr_reset":                                lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_cdr_registers", "tb_cdr_acq_write":        lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_close_words":                              lock_channel(-200, 1'b1);
+      "tb_cdr_gear_hold": begin
+        lock_channel(200, 1'b1);
+        watchdog_limit = 80000;
+      end
       "tb_random_cdr": begin
         lock_channel(rng.range(-200, 200), 1'b1);
         set_mismatch();
@@ -1233,6 +1254,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_random_cdr":                               test_random_cdr();
       "tb_close_words":                              test_close_words();
       "tb_cdr_acq_write":                            test_cdr_acq_write();
+      "tb_cdr_gear_hold":                            test_cdr_gear_hold();
       default:                                       super.run();
     endcase
   endtask

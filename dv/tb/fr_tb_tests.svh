@@ -1087,6 +1087,36 @@ class fr_tb_tests extends fr_tb_env;
   endtask
 
   // ==========================================================================
+  // Reseed without words
+  // ==========================================================================
+  // A commanded reseed that lands after a release and before the first word
+  // reaches the checker, so it meets no word of its own
+  task test_prbs_reseed_idle();
+    fr_tb_config config_set;
+    data_t       status;
+    reset_block(rng.range(2, 6));
+    config_set = clean_config(1'b0, 1'b0, 1'b0);
+    load_config(config_set);
+    set_dp_reset(1'b0);
+    cycles(40 + DETECT_DELAY);
+    check_clean_link(1'b0, 100);
+
+    set_dp_reset(1'b1);
+    cycles(rng.range(4, 12));
+    set_dp_reset(1'b0);
+    cycles(rng.range(2, 10));
+    write(FR_PRBS_CTRL, PRBS_CTRL_RESEED | 32'h0004_0040, 4'hF, 0);
+    read(FR_STATUS, status, 0);
+    require((status & STATUS_PRBS_LOCKED) == 0, $sformatf(
+            "edge %0d: PRBS locked before the first word after a release", edge_count));
+    cycles(40 + DETECT_DELAY);
+    check_clean_link(1'b0, 100);
+    drain();
+    check_accounting(1'b0);
+    pass(300);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   // Channel and transmitter, set before the first clock
@@ -1143,6 +1173,7 @@ class fr_tb_tests extends fr_tb_env;
       "tb_loss_channel":      test_loss_channel();
       "tb_random":            test_random(1'b0);
       "tb_random_reset":      test_random(1'b1);
+      "tb_prbs_reseed_idle":  test_prbs_reseed_idle();
       default:                fail($sformatf("no test named %s", test_name));
     endcase
   endtask

@@ -40,6 +40,9 @@ TB_ADAPT_CONVERGE := tb_adapt_pam4 tb_adapt_pam4_mlse tb_adapt_nrz tb_adapt_nrz_
 TB_ADAPT := tb_adapt_nrz_threshold tb_adapt_dp_reset tb_adapt_rst_n tb_adapt_disable \
             tb_adapt_apply tb_hist_hazard tb_hist_clear tb_hist_random tb_hist_eye
 
+# Coverage holes
+TB_COVER := tb_prbs_reseed_idle
+
 # ----------------------------------------------------------------------------
 # Layout size, 16 symbols a clock
 # ----------------------------------------------------------------------------
@@ -59,7 +62,8 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                tb_mode_switch:3 tb_mode_switch:4 tb_mlse_ties:3 \
                $(foreach test,$(TB_ADAPT_CONVERGE),$(test):1 $(test):2) \
                $(foreach test,$(TB_ADAPT),$(test):1 $(test):2) \
-               tb_adapt_loop:1 tb_adapt_loop:2
+               tb_adapt_loop:1 tb_adapt_loop:2 \
+               $(foreach test,$(TB_COVER),$(test):1 $(test):2) tb_cdr_gear_hold:1
 
 # ----------------------------------------------------------------------------
 # Product size, 128 symbols a clock
