@@ -99,9 +99,10 @@ $(MODEL_LIB): $(MODEL_OBJ)
 
 # Coverage. The builds named in COVER_BUILDS carry line, branch and user
 # coverage, so their runs in make test leave the data that make coverage
-# merges. The 128-symbol top level is left out, because coverage lengthens its
-# build and run the most and every unit it holds is also measured at 16.
-COVER_BUILDS ?= tb16 unit_dfe unit_slip16 unit_slip4 unit_mlse16 unit_mlse128 \
+# merges. The 128-symbol top level is left out, because coverage made its runs
+# about three times slower, and its units are measured at 128 in their own
+# testbenches.
+COVER_BUILDS ?= tb16 unit_dfe unit_slip16 unit_slip4 unit_slip128 unit_mlse16 unit_mlse128 \
                 unit_adapt16 unit_adapt128 unit_hist16 unit_hist128 unit_counters
 COVER_LIST   := dv/cover/cover.f
 COVER_DATA   := $(BUILD)/test/coverage
@@ -131,7 +132,8 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                 $(LINT_WAIVE) -f $(DFE_UNIT_LIST) \
                 $(call COVER_OPTS,unit_dfe)
 
-# Slip stage unit testbench, at the layout size and the size of the proof
+# Slip stage unit testbench, at the layout and product sizes and the size of
+# the proof
 SLIP_UNIT_LIST := dv/unit/slip/slip_unit.f
 SLIP_UNIT_DIR   = $(BUILD)/unit_slip$(1)
 
@@ -247,7 +249,8 @@ test-build:
 	@echo "builds"
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
-	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
+	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(call SLIP_UNIT_DIR,128)/Vtb_slip \
+	  $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
 	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
 	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt \
 	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist \
@@ -256,6 +259,7 @@ test-build:
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
+	build unit_slip128 $(call VERILATOR_SLIP,128,+define+FR_SYMBOLS=128) & \
 	build unit_mlse16 $(call VERILATOR_MLSE,16) & \
 	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
 	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
@@ -274,7 +278,7 @@ test-unit:
 	@$(RECORD); \
 	record unit/dfe "PASS tb_dfe" $(DFE_UNIT_DIR)/Vtb_dfe +verilator+seed+1 \
 	  +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe); \
-	for size in 16 4; do \
+	for size in 16 4 128; do \
 	  for seed in 1 2; do \
 	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
 	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
