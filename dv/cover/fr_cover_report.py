@@ -39,6 +39,8 @@ for number, entry in enumerate(open(exclusions), 1):
     if len(parts) != 3 or not parts[2]:
         errors.append(f"{exclusions}:{number}: unparsed exclusion")
         continue
+    if not fnmatch.filter(rtl, parts[0]):
+        errors.append(f"{exclusions}:{number}: {parts[0]} names no RTL file")
     for name in fnmatch.filter(rtl, parts[0]):
         lines = open(name).read().splitlines()
         hits = [i for i, text in enumerate(lines, 1) if parts[1] in text]
@@ -68,9 +70,11 @@ for text in open(merged):
         fields[key] = value
     count = int(match.group(2))
     name, kind, comment = fields["f"], fields["t"], fields["o"]
-    if kind == "user" and name.startswith("dv/cover/"):
+    if kind not in ("user", "line", "branch"):
+        errors.append(f"unknown point type {kind} at {name}:{fields['l']}")
+    elif kind == "user" and name.startswith("dv/cover/"):
         covers[comment] = covers.get(comment, 0) + count
-    elif kind in ("line", "branch") and name in excluded:
+    elif kind != "user" and name in excluded:
         first = int(fields["l"])
         spans = [range(int(a), int(b or a) + 1)
                  for a, _, b in (s.partition("-") for s in fields.get("S", str(first)).split(","))]
