@@ -6,10 +6,10 @@
 module fr_cover_acs
   import fr_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     in_valid,
-    input logic                                     in_previous_nrz,
-    input logic [METRIC_W-1:0] candidate[MLSE_STATES][MLSE_STATES]
+    input logic                clk,
+    input logic                in_valid,
+    input logic                in_previous_nrz,
+    input logic [METRIC_W-1:0] candidate      [MLSE_STATES][MLSE_STATES]
 );
 
   // Step of this instance, read from its own path, because every step shares

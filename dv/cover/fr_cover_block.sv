@@ -6,10 +6,10 @@
 module fr_cover_block
   import fr_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  in_valid,
-    input logic                                  in_final_nrz,
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 in_valid,
+    input logic                                 in_final_nrz,
     input logic [MLSE_STATES-1:0][METRIC_W-1:0] final_metric
 );
 
@@ -19,7 +19,7 @@ module fr_cover_block
 
   initial begin
     string path;
-    path = $sformatf("%m");
+    path  = $sformatf("%m");
     block = -1;
     for (int i = 0; i + 8 <= path.len(); i++) begin
       if (path.substr(i, i + 7) == "g_block[") block = path.substr(i + 8, path.len() - 1).atoi();

@@ -19,7 +19,7 @@ module fr_cover_decode
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_mode  <= '0;
+      last_mode <= '0;
       last_valid <= 1'b0;
       valid_before <= 1'b0;
     end else begin

@@ -43,15 +43,17 @@ module fr_cover_hist
       update_valid && earlier_valid[0] && update_bin == earlier_bin[0]);
 
   c_hist_same_word_other_bin :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      update_valid && earlier_valid[0] && same_word(update_bin, earlier_bin[0]) &&
-      update_bin != earlier_bin[0]);
+  cover property (@(posedge clk) disable iff (!rst_n) update_valid && earlier_valid[0] && same_word(
+      update_bin, earlier_bin[0]
+  ) && update_bin != earlier_bin[0]);
 
   // X,Y,X on one RAM word, with Y on another word
   c_hist_word_between :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      update_valid && &earlier_valid && same_word(update_bin, earlier_bin[1]) &&
-      !same_word(update_bin, earlier_bin[0]));
+  cover property (@(posedge clk) disable iff (!rst_n) update_valid && &earlier_valid && same_word(
+      update_bin, earlier_bin[1]
+  ) && !same_word(
+      update_bin, earlier_bin[0]
+  ));
 
   // CLEAR while samples are in flight, and the walk with RUN held at 1
   c_hist_clear_in_flight :

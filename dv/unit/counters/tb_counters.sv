@@ -17,19 +17,19 @@ module tb_counters;
 
   typedef longint unsigned value_t;
 
-  logic                                   clk = 1'b0;
-  logic                                   rst_n = 1'b0;
-  fr_count_inc_t                          count_inc = '0;
-  logic                                   snapshot = 1'b0;
-  logic                                   clear = 1'b0;
-  logic          [     COUNT_W-1:0]       words;
-  logic          [     COUNT_W-1:0]       ffe_sat;
-  logic          [     COUNT_W-1:0]       prbs_err;
-  logic          [BITS_COUNT_W-1:0]       prbs_bits;
-  logic          [     COUNT_W-1:0]       prbs_reseed;
-  logic          [     COUNT_W-1:0]       slip_forward;
-  logic          [     COUNT_W-1:0]       slip_backward;
-  logic          [     COUNT_W-1:0]       dropped;
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b0;
+  fr_count_inc_t                    count_inc = '0;
+  logic                             snapshot = 1'b0;
+  logic                             clear = 1'b0;
+  logic          [     COUNT_W-1:0] words;
+  logic          [     COUNT_W-1:0] ffe_sat;
+  logic          [     COUNT_W-1:0] prbs_err;
+  logic          [BITS_COUNT_W-1:0] prbs_bits;
+  logic          [     COUNT_W-1:0] prbs_reseed;
+  logic          [     COUNT_W-1:0] slip_forward;
+  logic          [     COUNT_W-1:0] slip_backward;
+  logic          [     COUNT_W-1:0] dropped;
 
   always #5 clk = ~clk;
 
@@ -57,8 +57,8 @@ module tb_counters;
   // --------------------------------------------------------------------------
   // Counter order: words, ffe_sat, prbs_err, prbs_bits, prbs_reseed,
   // slip_forward, slip_backward, dropped
-  value_t live    [COUNTERS];
-  value_t snap    [COUNTERS];
+  value_t live            [COUNTERS];
+  value_t snap            [COUNTERS];
   int     errors;
   int     saturated_edges;
 
@@ -115,17 +115,17 @@ module tb_counters;
   // --------------------------------------------------------------------------
   // Increments are bounded by the bits of a word, as at the top level
   function automatic void drive(int clear_percent, int snapshot_percent);
-    count_inc               = '0;
-    count_inc.words         = 1'($urandom_range(0, 3) != 0);
-    count_inc.ffe_sat       = BIT_COUNT_W'($urandom_range(0, SYMBOLS));
-    count_inc.prbs_err      = BIT_COUNT_W'($urandom_range(0, 3) == 0 ? $urandom_range(0, WORD_BITS) : 0);
-    count_inc.prbs_bits     = BIT_COUNT_W'($urandom_range(0, 1) != 0 ? WORD_BITS : SYMBOLS);
-    count_inc.prbs_reseed   = 1'($urandom_range(0, 7) == 0);
-    count_inc.slip_forward  = 1'($urandom_range(0, 3) == 0);
+    count_inc = '0;
+    count_inc.words = 1'($urandom_range(0, 3) != 0);
+    count_inc.ffe_sat = BIT_COUNT_W'($urandom_range(0, SYMBOLS));
+    count_inc.prbs_err = BIT_COUNT_W'($urandom_range(0, 3) == 0 ? $urandom_range(0, WORD_BITS) : 0);
+    count_inc.prbs_bits = BIT_COUNT_W'($urandom_range(0, 1) != 0 ? WORD_BITS : SYMBOLS);
+    count_inc.prbs_reseed = 1'($urandom_range(0, 7) == 0);
+    count_inc.slip_forward = 1'($urandom_range(0, 3) == 0);
     count_inc.slip_backward = 1'($urandom_range(0, 3) == 0);
-    count_inc.dropped       = 1'($urandom_range(0, 7) == 0);
-    clear                   = $urandom_range(0, 99) < clear_percent;
-    snapshot                = $urandom_range(0, 99) < snapshot_percent;
+    count_inc.dropped = 1'($urandom_range(0, 7) == 0);
+    clear = $urandom_range(0, 99) < clear_percent;
+    snapshot = $urandom_range(0, 99) < snapshot_percent;
   endfunction
 
   initial begin
