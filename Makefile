@@ -11,6 +11,7 @@ JOBS      ?= $(shell nproc)
 FLOW_HOME ?= /opt/orfs/flow
 
 VERILATOR := verilator
+VERILATOR_COVERAGE := verilator_coverage
 SLANG     := slang
 SBY       := sby
 CC        := gcc
@@ -35,7 +36,7 @@ SLOW_LIBERTY := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 
 include tools/tools.mk
 
-.PHONY: all lint test elab formal synth clean
+.PHONY: all lint test elab coverage formal synth clean
 
 all: lint test elab
 
@@ -96,11 +97,27 @@ $(MODEL_LIB): $(MODEL_OBJ)
 	rm -f $@
 	ar rcs $@ $^
 
+# Coverage. The builds named in COVER_BUILDS carry line, branch and user
+# coverage, so their runs in make test leave the data that make coverage
+# merges. The 128-symbol top level is left out, because coverage made its runs
+# about three times slower, and its units are measured at 128 in their own
+# testbenches.
+COVER_BUILDS ?= tb16 unit_dfe unit_slip16 unit_slip4 unit_slip128 unit_mlse16 unit_mlse128 \
+                unit_adapt16 unit_adapt128 unit_hist16 unit_hist128 unit_counters
+COVER_LIST   := dv/cover/cover.f
+COVER_DATA   := $(BUILD)/test/coverage
+COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-user -f $(COVER_LIST))
+
+# Every Verilator run names its own data file, which a build without coverage
+# ignores
+COVER_RUN = +verilator+coverage+file+$(COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
+
 VERILATOR_TB = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                -Wno-fatal --x-assign unique --x-initial unique \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
                $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
-               $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+               $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
+               $(call COVER_OPTS,tb$(1))
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
 
@@ -112,9 +129,11 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                 -Wno-fatal --x-assign unique --x-initial unique \
                 +define+FR_SYMBOLS=16 --top-module tb_dfe \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
-                $(LINT_WAIVE) -f $(DFE_UNIT_LIST)
+                $(LINT_WAIVE) -f $(DFE_UNIT_LIST) \
+                $(call COVER_OPTS,unit_dfe)
 
-# Slip stage unit testbench, at the layout size and the size of the proof
+# Slip stage unit testbench, at the layout and product sizes and the size of
+# the proof
 SLIP_UNIT_LIST := dv/unit/slip/slip_unit.f
 SLIP_UNIT_DIR   = $(BUILD)/unit_slip$(1)
 
@@ -122,7 +141,8 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  $(2) --top-module tb_slip \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
-                 $(LINT_WAIVE) -f $(SLIP_UNIT_LIST)
+                 $(LINT_WAIVE) -f $(SLIP_UNIT_LIST) \
+                 $(call COVER_OPTS,unit_slip$(1))
 
 # MLSE unit testbench at both sizes, with the model's sliding block over DPI
 MLSE_UNIT_LIST := dv/unit/mlse/mlse_unit.f
@@ -138,7 +158,8 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  +define+FR_SYMBOLS=$(1) --top-module tb_mlse \
                  -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
-                 $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm
+                 $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
+                 $(call COVER_OPTS,unit_mlse$(1))
 
 # Adaptation unit testbench, at the layout and product sizes
 ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
@@ -149,7 +170,8 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                   -Wno-fatal --x-assign unique --x-initial unique \
                   +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
-                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST)
+                  $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST) \
+                  $(call COVER_OPTS,unit_adapt$(1))
 
 # Histogram unit testbench, at the layout and product sizes
 HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
@@ -159,7 +181,19 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  +define+FR_SYMBOLS=$(1) --top-module tb_hist \
                  -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
-                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST)
+                 $(LINT_WAIVE) -f $(HIST_UNIT_LIST) \
+                 $(call COVER_OPTS,unit_hist$(1))
+
+# Counters unit testbench, at narrow widths that saturate in a short run
+COUNTERS_UNIT_LIST := dv/unit/counters/counters_unit.f
+COUNTERS_UNIT_DIR  := $(BUILD)/unit_counters
+
+VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+                     -Wno-fatal --x-assign unique --x-initial unique \
+                     +define+FR_SYMBOLS=16 --top-module tb_counters \
+                     -Mdir $(COUNTERS_UNIT_DIR) -o Vtb_counters \
+                     $(LINT_WAIVE) -f $(COUNTERS_UNIT_LIST) \
+                     $(call COVER_OPTS,unit_counters)
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
@@ -215,49 +249,63 @@ test-build:
 	@echo "builds"
 	@$(BUILD_STEP); \
 	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
-	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
+	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(call SLIP_UNIT_DIR,128)/Vtb_slip \
+	  $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
 	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
 	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt \
-	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist; \
+	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist \
+	  $(COUNTERS_UNIT_DIR)/Vtb_counters; \
 	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
 	build unit_dfe $(VERILATOR_DFE) & \
 	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
 	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
+	build unit_slip128 $(call VERILATOR_SLIP,128,+define+FR_SYMBOLS=128) & \
 	build unit_mlse16 $(call VERILATOR_MLSE,16) & \
 	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
 	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
 	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
 	build unit_hist16 $(call VERILATOR_HIST,16) & \
 	build unit_hist128 $(call VERILATOR_HIST,128) & \
+	build unit_counters $(VERILATOR_COUNTERS) & \
 	build tb16 $(call VERILATOR_TB,16) & \
 	build tb128 $(call VERILATOR_TB,128) & \
 	wait
 
-# DFE, slip stage, MLSE, adaptation and histogram unit testbenches
+# DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches
 test-unit:
 	@echo "unit testbenches"
+	@mkdir -p $(COVER_DATA)
 	@$(RECORD); \
 	record unit/dfe "PASS tb_dfe" $(DFE_UNIT_DIR)/Vtb_dfe +verilator+seed+1 \
-	  +verilator+rand+reset+2; \
-	for size in 16 4; do \
+	  +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe); \
+	for size in 16 4 128; do \
 	  for seed in 1 2; do \
 	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/slip$${size}:$${seed}); \
 	  done; \
 	done; \
 	for size in 16 128; do \
 	  for seed in 1 2; do \
 	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/mlse$${size}:$${seed}); \
 	  done; \
 	  for seed in 1 2; do \
 	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/adapt$${size}:$${seed}); \
 	  done; \
 	  for seed in 1 2; do \
 	    record unit/hist$$size:$$seed "PASS tb_hist" $(call HIST_UNIT_DIR,$$size)/Vtb_hist \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      $(call COVER_RUN,unit/hist$${size}:$${seed}); \
 	  done; \
+	done; \
+	for seed in 1 2; do \
+	  record unit/counters:$$seed "PASS tb_counters" $(COUNTERS_UNIT_DIR)/Vtb_counters \
+	    +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call COVER_RUN,unit/counters:$${seed}); \
 	done
 
 # C-only target programs of the model
@@ -277,6 +325,7 @@ test-model:
 # lists start at 1.
 test-tb:
 	@echo "testbench at $(TB_SIZE) symbols"
+	@mkdir -p $(COVER_DATA)
 	@$(RECORD); \
 	if [ -z "$(strip $(TB_WORDS))" ]; then \
 	  record tb$(TB_SIZE)/TB_TESTS_$(TB_SIZE) '' false; \
@@ -287,7 +336,8 @@ test-tb:
 	  name=$${word%%:*}; seed=$${word##*:}; \
 	  slot; record tb$(TB_SIZE)/$$word "TEST PASSED $$name $$seed" \
 	    $(BUILD)/tb$(TB_SIZE)/Vtb $(call TB_RUN_ARGS,$$name,$$seed) \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 & \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call COVER_RUN,tb$(TB_SIZE)/$${name}:$${seed}) & \
 	done; \
 	wait
 
@@ -340,6 +390,29 @@ test-summary:
 	done < $(RESULTS); \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$((passed + failed)) -gt 0 ] && [ $$blocking -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Merges the data of the last make test, annotates the sources and reports
+# against the bar with the exclusions applied.
+COVER_OUT     := $(BUILD)/coverage
+COVER_EXCLUDE := dv/cover/exclusions
+COVER_REPORT  := dv/cover/fr_cover_report.py
+
+coverage:
+	@if [ ! -s $(RESULTS) ]; then echo "no test results in $(RESULTS)" >&2; exit 1; fi
+	@rm -rf $(COVER_OUT); mkdir -p $(COVER_OUT); \
+	data=$$(ls $(COVER_DATA)/*.dat 2>/dev/null); \
+	if [ -z "$$data" ]; then echo "no coverage data in $(COVER_DATA)" >&2; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(COVER_OUT)/merged.dat $$data > $(COVER_OUT)/merge.log 2>&1 || \
+	  { cat $(COVER_OUT)/merge.log; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(COVER_OUT)/annotated --annotate-points \
+	  $(COVER_OUT)/merged.dat > $(COVER_OUT)/annotate.log 2>&1 || \
+	  { cat $(COVER_OUT)/annotate.log; exit 1; }; \
+	python3 $(COVER_REPORT) $(COVER_OUT)/merged.dat $(RESULTS) $(COVER_DATA) $(COVER_EXCLUDE) \
+	  "$(COVER_BUILDS)" $(call RTL_LIST,128) $(call RTL_LIST,16) | tee $(COVER_OUT)/report.txt; \
+	exit $${PIPESTATUS[0]}
 
 # ----------------------------------------------------------------------------
 # Proofs
