@@ -9,6 +9,9 @@ localparam int VITERBI_WARMUP    = 16;
 localparam int VITERBI_LOOKAHEAD = 12;
 localparam int VITERBI_STEPS     = VITERBI_WARMUP + VITERBI_BLOCK + VITERBI_LOOKAHEAD;
 localparam int VITERBI_SPREAD    = 12288;
+localparam int SPREAD_SETUP_A    = -126;
+localparam int SPREAD_PEAK_A     = -84;
+localparam int SPREAD_PEAK       = 8395;
 localparam int VITERBI_BLOCKS    = SYMBOLS / VITERBI_BLOCK;
 localparam int POST_CURSOR_A     = 77;
 localparam int SWITCH_BAD_WORDS  = 4;
@@ -566,6 +569,61 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
   endtask
 
   // ==========================================================================
+  // Path-metric spread
+  // ==========================================================================
+  // Every FFE output is -128. While a stays near -128 the metrics of states
+  // 1 to 3 climb above state 0, and the first step after a change of a then
+  // takes states 0 and 3 apart from their common survivor 0. A block that
+  // sees 32 steps at SPREAD_SETUP_A and the next at SPREAD_PEAK_A reaches
+  // SPREAD_PEAK, the largest spread of any single change of a on this input.
+  function fr_tb_config spread_config(int a);
+    fr_tb_config config_set;
+    config_set = constant_config(1'b0, 1'b0, 1'b1, a, 0);
+    // Trimmed sample -65 through a tap of 127 at shift 6 saturates to -128
+    config_set.tap[config_set.cursor] = 127;
+    foreach (config_set.trim_offset[g]) config_set.trim_offset[g] = 65;
+    return config_set;
+  endfunction
+
+  task test_mlse_spread();
+    fr_tb_config       config_set;
+    reference_totals_t totals;
+    counts_t           counts;
+    reset_block(rng.range(2, 6));
+    config_set = spread_config(SPREAD_SETUP_A);
+    apply_set(config_set);
+    keep_outputs = 1'b1;
+    set_dp_reset(1'b0);
+    clear_counters();
+    cycles(rng.range(2, 6));
+
+    // a is held for at least three words before each change to the peak
+    // value, so that some block sees 32 steps of it
+    for (int round = 0; round < 10; round++) begin
+      config_set.mlse_a = SPREAD_PEAK_A;
+      apply_register(config_set, FR_MLSE);
+      cycles(rng.range(0, 8));
+      config_set.mlse_a = SPREAD_SETUP_A;
+      apply_register(config_set, FR_MLSE);
+      cycles(rng.range(3, 10));
+    end
+    drain();
+    check_snapshot(counts);
+    require(counts.ffe_sat > 0, "no FFE saturation on the full-scale input");
+    check_constant_words(totals);
+    $display("tb: largest path-metric spread %0d, bound %0d", totals.spread, VITERBI_SPREAD);
+    require(totals.mismatches == 0 && totals.words >= 100, $sformatf(
+            "%0d of %0d words differ from the reference detectors", totals.mismatches, totals.words
+            ));
+    require(totals.spread <= VITERBI_SPREAD, $sformatf(
+            "reference spread %0d above %0d", totals.spread, VITERBI_SPREAD));
+    require(totals.spread >= SPREAD_PEAK, $sformatf(
+            "reference spread %0d below the %0d of the pattern", totals.spread, SPREAD_PEAK));
+    check_accounting(1'b0);
+    pass(100);
+  endtask
+
+  // ==========================================================================
   // Mode switches under traffic
   // ==========================================================================
   // The receiver takes a new mode by APPLY and the transmitter switches on its
@@ -918,6 +976,7 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
       "tb_mlse_nrz_precode":       mlse_channel(1'b1, 1'b0, 1'b1);
       "tb_mlse_ties":       start("tb_silent.scn");
       "tb_mlse_full_scale": start("tb_full_scale.scn");
+      "tb_mlse_spread":     start("tb_silent.scn");
       "tb_mode_switch":     start("tb_mlse.scn");
       "tb_mlse_apply": begin
         start("tb_mlse.scn");
@@ -946,6 +1005,7 @@ class fr_tb_mode_tests extends fr_tb_cdr_tests;
       "tb_mlse_nrz_precode":       test_mlse_line_code(1'b1, 1'b0, 1'b1);
       "tb_mlse_ties":              test_mlse_ties();
       "tb_mlse_full_scale":        test_mlse_full_scale();
+      "tb_mlse_spread":            test_mlse_spread();
       "tb_mode_switch":            test_mode_switch();
       "tb_mlse_bubbles":           test_mlse_bubbles();
       "tb_mlse_drift":             test_mlse_drift();

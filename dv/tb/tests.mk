@@ -32,7 +32,7 @@ TB_MLSE_CODES := tb_mlse_pam4 tb_mlse_pam4_gray tb_mlse_pam4_precode tb_mlse_pam
                  tb_mlse_nrz tb_mlse_nrz_precode
 
 TB_MODE := tb_mlse_ties tb_mlse_full_scale tb_mode_switch tb_mlse_bubbles tb_mlse_drift \
-           tb_mlse_apply
+           tb_mlse_apply tb_mlse_spread
 
 # Adaptation and histogram
 TB_ADAPT_CONVERGE := tb_adapt_pam4 tb_adapt_pam4_mlse tb_adapt_nrz tb_adapt_nrz_mlse
