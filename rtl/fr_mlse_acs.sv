@@ -115,6 +115,53 @@ module fr_mlse_acs
 
   a_nrz_predecessors :
   assert property (@(posedge clk) in_valid && in_previous_nrz |-> selects_in_nrz_set(select_next));
+
+  // A stored metric carries 8 * l(x) * y of its observation on top of its
+  // path metric, so a set inside the spread bound is stored within this span
+  localparam int STORED_BOUND = SPREAD_BOUND + 2 * 8 * 3 * 2 ** (SAMPLE_W - 1);
+
+  function automatic logic in_predecessor_set(input int state);
+    in_predecessor_set = !in_previous_nrz || state == 0 || state == MLSE_STATES - 1;
+  endfunction
+
+  function automatic int stored_apart(input int first, input int second);
+    stored_apart = int'($signed(metric_t'(in_metric[first] - in_metric[second])));
+  endfunction
+
+  function automatic logic stored_within();
+    stored_within = 1'b1;
+    for (int first = 0; first < MLSE_STATES; first++) begin
+      for (int second = 0; second < MLSE_STATES; second++) begin
+        logic pair;
+        pair = in_predecessor_set(first) && in_predecessor_set(second);
+        if (pair && stored_apart(first, second) > STORED_BOUND) stored_within = 1'b0;
+      end
+    end
+  endfunction
+
+  // Every compare of two candidates gives the order of their true values,
+  // which the exact stored difference and the branch terms give
+  function automatic logic compares_exact();
+    compares_exact = 1'b1;
+    for (int to = 0; to < MLSE_STATES; to++) begin
+      for (int first = 0; first < MLSE_STATES; first++) begin
+        for (int second = 0; second < MLSE_STATES; second++) begin
+          int   apart;
+          logic pair;
+          logic below;
+          apart = stored_apart(first, second) + int'($signed(in_source[first])) -
+              int'($signed(in_source[second])) + int'(square_of(in_square, first, to)) -
+              int'(square_of(in_square, second, to));
+          pair = in_predecessor_set(first) && in_predecessor_set(second);
+          below = metric_below(candidate[to][first], candidate[to][second]);
+          if (pair && below != (apart < 0)) compares_exact = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  a_compare_exact :
+  assert property (@(posedge clk) in_valid && stored_within() |-> compares_exact());
 `endif
 
 endmodule

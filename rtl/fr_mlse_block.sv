@@ -207,6 +207,7 @@ module fr_mlse_block
   int unsigned filled;
   sample_t     checked_sample[MLSE_STEPS];
   logic        checked_nrz   [MLSE_STEPS];
+  sample_t     initial_sample;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,6 +223,7 @@ module fr_mlse_block
         checked_sample[step] <= in_sample[step];
         checked_nrz[step]    <= in_nrz[step];
       end
+      initial_sample <= in_initial_sample;
     end
   end
 
@@ -246,6 +248,26 @@ module fr_mlse_block
     assert property (@(posedge clk) disable iff (!rst_n) filled >= FILL_WORDS + step |-> spread(
         metric[step], checked_sample[step], checked_nrz[step]
     ) <= SPREAD_BOUND);
+  end
+
+  // One step takes a set inside the bound to a set inside the bound. Every
+  // block starts with all path metrics at 0, so this holds for every step.
+  for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_step_check
+    localparam int BEFORE = (step == 0) ? 0 : step - 1;
+
+    sample_t before_sample;
+    logic    stepping;
+    int      spread_before;
+    int      spread_after;
+
+    assign before_sample = (step == 0) ? initial_sample : checked_sample[BEFORE];
+    assign stepping      = in_valid && filled >= FILL_WORDS + step;
+    assign spread_before = spread(step_metric[step], before_sample, in_previous_nrz[step]);
+    assign spread_after  = spread(metric[step], checked_sample[step], checked_nrz[step]);
+
+    a_step_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) stepping && spread_before <= SPREAD_BOUND
+        |=> spread_after <= SPREAD_BOUND);
   end
 
   a_final_spread :
