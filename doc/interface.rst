@@ -531,10 +531,24 @@ sets, for every ``x`` in the set of ``m``,
 
 and records the chosen ``x'`` as the survivor of ``x``. Ties select the lowest
 ``x'``. The metrics of states outside a set are not specified and are never
-read. For every ``a`` and ``y`` the branch metrics of one step span at most
-12288 (``SPREAD_BOUND``, reached at ``a = y = -128``), so the metrics of a
-step's set never differ by more than 12288 and no candidate comparison spans
-2^15. The design asserts the bound at every step.
+read.
+
+Spread bound. For every ``a`` and ``y`` the branch metrics of one step span at
+most 12288 (``SPREAD_BOUND``, reached at ``a = y = -128``). After a step the
+metric of ``x1`` exceeds that of ``x2`` by at most ``BM(s, x1) - BM(s, x2)``,
+with ``s`` the survivor of ``x2``. That difference is ``Q(s, x1) - Q(s, x2) -
+8*(l(x1) - l(x2))*y``, which never exceeds 9600 whatever the metrics before
+the step. The bound is therefore inductive over one step. A set within 12288
+before a step is within it after the step, and every candidate comparison of
+the step spans less than 2^15 (at most 12288 from the metrics and 12288 from
+the branches), so the modulo compare orders the candidates as their true
+values. Every block starts with all metrics at 0, so the bound holds at every
+step. The design asserts it at every step.
+
+A spread of 9600 needs a set that is already 9600 apart before the step, so
+no sequence of observations reaches it. On constant full-scale samples a single
+change of ``a`` reaches at most 8395, with ``y = -128`` and ``a`` changing from
+-126 to -84 after 32 steps.
 
 Blocks. Aligned word ``j`` is cut into ``MLSE_BLOCKS`` blocks of 16 symbols.
 Block ``b`` covers ``m0 = S*j + 16b`` to ``m0 + 15``. Its forward pass starts
