@@ -10,10 +10,10 @@ module fr_tb_reset;
   import fr_tb_pkg::*;
 
   localparam realtime CLOCK_PERIOD = 2.4ns;
-  localparam int      RESET_EDGES = 8;
-  localparam int      RELEASE_EDGES = 16;
-  localparam int      WAIT_LIMIT = 8;
-  localparam int      BUSY_LIMIT = 64;
+  localparam int RESET_EDGES = 8;
+  localparam int RELEASE_EDGES = 16;
+  localparam int WAIT_LIMIT = 8;
+  localparam int BUSY_LIMIT = 64;
 
   // ==========================================================================
   // Clock and device
@@ -46,10 +46,10 @@ module fr_tb_reset;
   // ==========================================================================
   // Checks
   // ==========================================================================
-  int  errors;
-  int  reads;
-  bit  watching;
-  bit  [31:0] state;
+  int errors;
+  int reads;
+  bit watching;
+  bit [31:0] state;
 
   function automatic bit [31:0] next_random();
     state = state ^ (state << 13);
@@ -87,9 +87,9 @@ module fr_tb_reset;
   // APB
   // ==========================================================================
   task automatic apb_idle();
-    apb_req         = '0;
-    apb_req.paddr   = APB_ADDR_W'(next_random());
-    apb_req.pwdata  = next_random();
+    apb_req        = '0;
+    apb_req.paddr  = APB_ADDR_W'(next_random());
+    apb_req.pwdata = next_random();
   endtask
 
   // A read that lands returns its data and error bit, each checked for unknown
