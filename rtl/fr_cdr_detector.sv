@@ -227,23 +227,55 @@ module fr_cdr_detector
     end
   endfunction
 
+  // Reference sums of the word three edges back, and a flag that is set once
+  // three edges have passed since reset released
+  localparam int CHECK_DEPTH = 3;
+
+  logic signed [31:0] sum_reference  [CHECK_DEPTH];
+  logic        [31:0] open_reference [CHECK_DEPTH];
+  logic               valid_reference[CHECK_DEPTH];
+  logic        [ 1:0] edges_released;
+  logic               released;
+
+  always_ff @(posedge clk) begin
+    sum_reference[0]   <= word_sum(term);
+    open_reference[0]  <= 32'($countones(open_eye));
+    valid_reference[0] <= in_valid;
+    for (int index = 1; index < CHECK_DEPTH; index++) begin
+      sum_reference[index]   <= sum_reference[index-1];
+      open_reference[index]  <= open_reference[index-1];
+      valid_reference[index] <= valid_reference[index-1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_released <= '0;
+    end else if (edges_released != 2'(CHECK_DEPTH)) begin
+      edges_released <= edges_released + 1'b1;
+    end
+  end
+
+  assign released = edges_released == 2'(CHECK_DEPTH);
+
+  logic [Z_W+1:0] history;
+
+  assign history = {last_z, last_decision};
+
   a_history_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(
-      {last_z, last_decision}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |=> $stable(history));
 
   a_sum_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) ##3 out_valid |-> 32'(out_sum) == $past(
-      word_sum(term), 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released && out_valid |-> 32'(out_sum) == sum_reference[CHECK_DEPTH-1]);
 
   a_open_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) ##3 out_valid |-> 32'(out_open) == $past(
-      $countones(open_eye), 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released && out_valid |-> 32'(out_open) == open_reference[CHECK_DEPTH-1]);
 
   a_three_stages :
-  assert property (@(posedge clk) disable iff (!rst_n) ##3 out_valid == $past(in_valid, 3));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released |-> out_valid == valid_reference[CHECK_DEPTH-1]);
 `endif
 
 endmodule
