@@ -136,7 +136,7 @@ carried DFE decision, the detector history and the carried decode decision are
 detector delay is empty, and the PRBS checker is seeding. The adaptation keeps
 its accumulators and the histogram keeps its bins. The clock recovery keeps ``PHASE`` (so
 ``pi_code`` holds) and the slip tracker's unwrapped phase through a datapath
-reset, and clears ``FREQ``, the rotation vote and the gear count (section 6.6).
+reset, and clears ``FREQ`` and the rotation vote (section 6.6).
 
 4 AFE interface
 ===============
@@ -392,27 +392,20 @@ sign-extended terms and ``FREQ`` as it stood before the edge,
 
 ``PHASE' = (PHASE + (v ? T >>> KP : 0) + (FREQ >>> 7)) mod 2^16``,
 
-``FREQ' = sat20(FREQ + (v ? T >>> KI : 0) + vote * FD_STEP)``,
+``FREQ' = sat20(FREQ + (i ? T >>> KI : 0) + vote * FD_STEP)``,
 
-where the second sum is formed at 22 bits before it saturates. ``FD_STEP`` is
+where the second sum is formed at 22 bits before it saturates. The integral
+term takes ``i = v`` while ``CDR_FD.KI_OPEN`` is 0, and ``i = v and open``
+(``open`` as defined for the rotation vote below) while it is 1. ``FD_STEP`` is
 unsigned and is added with the sign of the vote.
 
 Manual mode and takeover. While ``LOOP`` is 0, at every edge at which the
 datapath is out of reset, ``PHASE`` takes ``{CDR_MANUAL.CODE, 9'b0}``,
-``FREQ`` takes 0, and the vote state and the gear count are cleared. The loop
-therefore takes over from the manual code with ``FREQ`` 0. A write to
-``CDR_MANUAL``, ``CDR_CTRL``, ``CDR_FD`` or ``CDR_LOCK`` that lands at edge
-``E`` acts in the update at edge ``E+1``, so a manual code shows on
-``pi_code`` after edge ``E+1``.
-
-Acquisition gear. A gear count of loop updates since takeover (cleared in
-manual mode and by a datapath reset, saturating) selects ``KP_ACQ`` and
-``KI_ACQ`` instead of ``KP`` and ``KI`` while it is below ``CDR_ACQ.CLOCKS``.
-The gear of an update is decided one edge ahead from ``CLOCKS`` as it stood
-then, so a ``CDR_ACQ`` write that lands at edge ``E`` acts from the update at
-``E+2``. ``CLOCKS`` of 0 turns the gear off. ``CDR_ACQ`` should be written in
-manual mode, because a value above the gear count written while the loop
-tracks brings the acquisition gains back.
+``FREQ`` takes 0, and the vote state is cleared. The loop therefore takes
+over from the manual code with ``FREQ`` 0. A write to ``CDR_MANUAL``,
+``CDR_CTRL``, ``CDR_FD`` or ``CDR_LOCK`` that lands at edge ``E`` acts in the
+update at edge ``E+1``, so a manual code shows on ``pi_code`` after edge
+``E+1``.
 
 Rotation vote. A frequency detector votes on the direction of the phase
 rotation from the sign of ``T`` as the phase enters and then leaves the open
@@ -445,10 +438,11 @@ gives its transitions.
        ``CLOSED_RUN`` + 1. The ``CLOSE_WORDS``-th closed word in a row fires
        the vote and clears ``INSIDE``, ``OPEN_RUN`` and ``CLOSED_RUN``
 
-A firing with ``OPEN_RUN < LOCK_WORDS`` gives ``vote`` = +1 when ``ENTRY_NEG``
-is 1 and ``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and ``EXIT_NEG`` is
-1. Every other edge has ``vote`` = 0. The vote enters the ``FREQ`` update of the
-same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
+A firing with ``CDR_LOCK.VOTE_WORDS <= OPEN_RUN < LOCK_WORDS``, with
+``OPEN_RUN`` as it stood before the firing, gives ``vote`` = +1 when
+``ENTRY_NEG`` is 1 and ``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and
+``EXIT_NEG`` is 1. Every other edge has ``vote`` = 0. The vote enters the
+``FREQ`` update of the same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
 with the current ``LOCK_WORDS``, so a lower ``LOCK_WORDS`` written while locked
 keeps the bit.
 
@@ -458,8 +452,7 @@ steps before it settles. After ``rst_n`` (``u`` = 0), writing ``CDR_MANUAL``
 with 32 and then 64 moves ``u`` to 64 without a slip.
 
 Resets. ``rst_n`` clears every register of the loop. A datapath reset holds
-``PHASE`` and clears ``FREQ``, the vote state, the gear count and the detector
-history.
+``PHASE`` and clears ``FREQ``, the vote state and the detector history.
 
 The first pre-cursor FFE tap (tap ``p-1``) is not adapted while ``LOOP`` is 1,
 because the loop and that tap would chase the same zero crossing. The
@@ -478,6 +471,20 @@ symbols, so ``KP`` and ``KI`` reset 3 lower. The reset values of ``OPEN_MIN``,
 ``CLOSE_WORDS`` and ``LOCK_WORDS`` come from a noise sweep up to a slicer
 symbol error rate of about 1e-2 at 128 symbols and 3e-3 at 16, which the
 first choice (3 ``SYMBOLS``/4, 3 closed words, 256) failed.
+
+Bring-up with adaptation. While a mistuned equalizer keeps the eye closed,
+the decisions are unreliable. The detector output of a closed word is then
+biased, and ``N_open`` crosses ``OPEN_MIN`` on noise, so short passages fire
+votes with no rotation behind them. In the model at 16 symbols, from the
+mistuned sets of the convergence tests at 0 ppm, either effect alone put
+``FREQ`` far enough off to rotate the phase through dozens of slips. At 16
+symbols the loop therefore resets to ``KI_OPEN`` = 1, ``VOTE_WORDS`` = 24 and
+``FD_STEP`` = 0x1000, which moves ``FREQ`` by the same 30.5 ppm a vote as
+0x8000 does at 128 symbols. A rotation at 200 ppm keeps the eye open for 17
+words or more a passage at that size. At 128 symbols a rotation at 200 ppm
+can pass the eye of a mistuned set in one to three words, and the
+frequency pull-in from such a set needs the integral of closed words and those
+short passages, so the loop resets with ``KI_OPEN`` and ``VOTE_WORDS`` at 0.
 
 6.7 Output
 ----------
@@ -868,19 +875,18 @@ the same names.
      - ``CDR_CTRL``
      - RW
      - build
-     - [0] ``LOOP``, [7:4] ``KP``, [11:8] ``KI``, [15:12] ``KP_ACQ``,
-       [19:16] ``KI_ACQ``
+     - [0] ``LOOP``, [7:4] ``KP``, [11:8] ``KI``
    * - 0x068
      - ``CDR_FD``
      - RW
      - build
      - [15:0] ``FD_STEP`` (0 turns the vote off), [23:16] ``OPEN_MIN``,
-       [27:24] ``CLOSE_WORDS``
+       [27:24] ``CLOSE_WORDS``, [28] ``KI_OPEN``
    * - 0x06C
      - ``CDR_LOCK``
      - RW
      - build
-     - [9:0] ``LOCK_WORDS``
+     - [9:0] ``LOCK_WORDS``, [21:16] ``VOTE_WORDS``
    * - 0x070
      - ``PRBS_CTRL``
      - RW
@@ -937,11 +943,6 @@ the same names.
      - RO
      - 0
      - Snapshot
-   * - 0x0B0
-     - ``CDR_ACQ``
-     - RW
-     - 0x00000000
-     - [15:0] ``CLOCKS``, the gear length in loop updates
    * - 0x0B4
      - ``AFE_LATENCY``
      - RW
@@ -1026,14 +1027,16 @@ the same names.
      - Count of bin ``b``, b = 0..1023 (section 6.11)
 
 The clock recovery resets to ``LOOP`` = 0, ``KP`` = log2(``SYMBOLS``) - 3,
-``KI`` = log2(``SYMBOLS``) - 2, ``KP_ACQ`` = ``KP`` - 1, ``KI_ACQ`` = ``KI`` - 1,
-each clamped at 0 (0x00043540 at 128 symbols and 0x00010210 at 16) and ``FD_STEP`` = 0x8000
-(half a code a clock). From 32 symbols up ``OPEN_MIN`` resets to
-11 ``SYMBOLS``/16, ``CLOSE_WORDS`` to 6 and ``LOCK_WORDS`` to 512 (``CDR_FD``
+``KI`` = log2(``SYMBOLS``) - 2, each clamped at 0 (0x00000540 at 128 symbols
+and 0x00000210 at 16). From 32 symbols up ``FD_STEP`` resets to 0x8000 (half a
+code a clock), ``OPEN_MIN`` to 11 ``SYMBOLS``/16, ``CLOSE_WORDS`` to 6,
+``KI_OPEN`` to 0, ``LOCK_WORDS`` to 512 and ``VOTE_WORDS`` to 0 (``CDR_FD``
 0x06588000 and ``CDR_LOCK`` 0x00000200 at 128 symbols). Below 32 symbols
-``OPEN_MIN`` resets to 3 ``SYMBOLS``/4, ``CLOSE_WORDS`` to 11 and ``LOCK_WORDS``
-to 256 (0x0B0C8000 and 0x00000100 at 16). Narrow words give noisier votes,
-which the longer exit run absorbs.
+``FD_STEP`` resets to 0x1000, ``OPEN_MIN`` to 3 ``SYMBOLS``/4, ``CLOSE_WORDS``
+to 11, ``KI_OPEN`` to 1, ``LOCK_WORDS`` to 256 and ``VOTE_WORDS`` to 24
+(0x1B0C1000 and 0x00180100 at 16). Narrow words give noisier votes, which the
+longer exit run absorbs, and section 6.6 gives the reasons for the other
+narrow values.
 
 ``PRBS_CTRL`` resets to ``BAD_WORDS`` = 4 and ``WORD_ERRORS`` = ``SYMBOLS/2``
 (0x00040040 at 128 symbols), so a checker that seeded from a corrupted word
@@ -1059,7 +1062,7 @@ The outcome is fixed wherever two requests meet on one register or resource.
 - A read of a snapshot register returns the last snapshot, however many words
   have been counted since.
 - A clock recovery setting written while the loop runs acts from the next
-  update (``CDR_ACQ`` from the second), and ``AFE_LATENCY`` must only change
+  update, and ``AFE_LATENCY`` must only change
   while the datapath is in reset.
 - ``CDR_PHASE``, ``CDR_FREQ`` and ``STATUS`` are live and read as they stood
   before the edge at which the read lands, like every register.

@@ -40,7 +40,6 @@
 #define FR_CNT_SLIP_FWD       0x09Cu
 #define FR_CNT_SLIP_BWD       0x0A0u
 #define FR_CNT_DROPPED        0x0A4u
-#define FR_CDR_ACQ            0x0B0u
 #define FR_AFE_LATENCY        0x0B4u
 #define FR_CDR_PHASE          0x0C0u
 #define FR_CDR_FREQ           0x0C4u
@@ -132,8 +131,6 @@
 #define FR_CDR_CTRL_LOOP            (1u << 0)
 #define FR_CDR_CTRL_KP_SHIFT        4
 #define FR_CDR_CTRL_KI_SHIFT        8
-#define FR_CDR_CTRL_KP_ACQ_SHIFT    12
-#define FR_CDR_CTRL_KI_ACQ_SHIFT    16
 #define FR_CDR_CTRL_GAIN_MASK       0xFu
 
 #define FR_CDR_FD_FD_STEP_SHIFT     0
@@ -142,10 +139,11 @@
 #define FR_CDR_FD_OPEN_MIN_MASK     0xFFu
 #define FR_CDR_FD_CLOSE_WORDS_SHIFT 24
 #define FR_CDR_FD_CLOSE_WORDS_MASK  0xFu
+#define FR_CDR_FD_KI_OPEN           (1u << 28)
 
-#define FR_CDR_LOCK_LOCK_WORDS_MASK 0x3FFu
-
-#define FR_CDR_ACQ_CLOCKS_MASK      0xFFFFu
+#define FR_CDR_LOCK_LOCK_WORDS_MASK  0x3FFu
+#define FR_CDR_LOCK_VOTE_WORDS_SHIFT 16
+#define FR_CDR_LOCK_VOTE_WORDS_MASK  0x3Fu
 
 #define FR_AFE_LATENCY_MASK         0xFu
 #define FR_AFE_LATENCY_MIN          1u
@@ -182,12 +180,14 @@
 
 #define FR_CDR_KP_RESET(symbols)     FR_CDR_GAIN_CLAMP(FR_LOG2_SYMBOLS(symbols) - 3)
 #define FR_CDR_KI_RESET(symbols)     FR_CDR_GAIN_CLAMP(FR_LOG2_SYMBOLS(symbols) - 2)
-#define FR_CDR_KP_ACQ_RESET(symbols) FR_CDR_GAIN_CLAMP(FR_CDR_KP_RESET(symbols) - 1)
-#define FR_CDR_KI_ACQ_RESET(symbols) FR_CDR_GAIN_CLAMP(FR_CDR_KI_RESET(symbols) - 1)
 #define FR_CDR_WIDE_WORDS(symbols)   ((symbols) >= 32)
 #define FR_CDR_OPEN_MIN_RESET(symbols)                                         \
   (FR_CDR_WIDE_WORDS(symbols) ? 11 * (symbols) / 16 : 3 * (symbols) / 4)
 #define FR_CDR_CLOSE_WORDS_RESET(symbols) (FR_CDR_WIDE_WORDS(symbols) ? 6 : 11)
+#define FR_CDR_FD_STEP_RESET(symbols)     (FR_CDR_WIDE_WORDS(symbols) ? 0x8000u : 0x1000u)
+#define FR_CDR_KI_OPEN_RESET(symbols)     (FR_CDR_WIDE_WORDS(symbols) ? 0u : FR_CDR_FD_KI_OPEN)
+#define FR_CDR_LOCK_WORDS_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 512u : 256u)
+#define FR_CDR_VOTE_WORDS_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 0u : 24u)
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -213,14 +213,14 @@
 #define FR_PRBS_CTRL_RESET(symbols) (0x00040000u | ((unsigned)(symbols) / 2u))
 #define FR_CDR_CTRL_RESET(symbols)                                             \
   (((unsigned)FR_CDR_KP_RESET(symbols) << FR_CDR_CTRL_KP_SHIFT) |              \
-   ((unsigned)FR_CDR_KI_RESET(symbols) << FR_CDR_CTRL_KI_SHIFT) |              \
-   ((unsigned)FR_CDR_KP_ACQ_RESET(symbols) << FR_CDR_CTRL_KP_ACQ_SHIFT) |      \
-   ((unsigned)FR_CDR_KI_ACQ_RESET(symbols) << FR_CDR_CTRL_KI_ACQ_SHIFT))
+   ((unsigned)FR_CDR_KI_RESET(symbols) << FR_CDR_CTRL_KI_SHIFT))
 #define FR_CDR_FD_RESET(symbols)                                               \
-  (0x8000u | ((unsigned)FR_CDR_OPEN_MIN_RESET(symbols) << FR_CDR_FD_OPEN_MIN_SHIFT) |  \
+  (FR_CDR_FD_STEP_RESET(symbols) | FR_CDR_KI_OPEN_RESET(symbols) |             \
+   ((unsigned)FR_CDR_OPEN_MIN_RESET(symbols) << FR_CDR_FD_OPEN_MIN_SHIFT) |    \
    ((unsigned)FR_CDR_CLOSE_WORDS_RESET(symbols) << FR_CDR_FD_CLOSE_WORDS_SHIFT))
-#define FR_CDR_LOCK_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 0x00000200u : 0x00000100u)
-#define FR_CDR_ACQ_RESET            0x00000000u
+#define FR_CDR_LOCK_RESET(symbols)                                             \
+  (FR_CDR_LOCK_WORDS_RESET(symbols) |                                          \
+   (FR_CDR_VOTE_WORDS_RESET(symbols) << FR_CDR_LOCK_VOTE_WORDS_SHIFT))
 #define FR_AFE_LATENCY_RESET        0x00000002u
 
 #endif

@@ -13,13 +13,12 @@ module fr_cdr_loop
     input  code_t                           manual_code,
     input  logic        [      SHIFT_W-1:0] kp,
     input  logic        [      SHIFT_W-1:0] ki,
-    input  logic        [      SHIFT_W-1:0] kp_acq,
-    input  logic        [      SHIFT_W-1:0] ki_acq,
     input  logic        [    FD_STEP_W-1:0] fd_step,
     input  logic        [   OPEN_MIN_W-1:0] open_min,
+    input  logic                            ki_open,
     input  logic        [ LOCK_WORDS_W-1:0] lock_words,
+    input  logic        [ VOTE_WORDS_W-1:0] vote_words,
     input  logic        [CLOSE_WORDS_W-1:0] close_words,
-    input  logic        [ ACQ_CLOCKS_W-1:0] acq_clocks,
     input  logic                            detect_valid,
     input  logic signed [     DETECT_W-1:0] detect_sum,
     input  logic        [ OPEN_COUNT_W-1:0] detect_open,
@@ -40,42 +39,6 @@ module fr_cdr_loop
   localparam freq_sum_t FREQ_MIN = -freq_sum_t'(2 ** (FREQ_W - 1));
 
   // --------------------------------------------------------------------------
-  // Acquisition gear
-  // --------------------------------------------------------------------------
-  logic [ACQ_CLOCKS_W-1:0] gear_count;
-  logic [ACQ_CLOCKS_W-1:0] gear_count_next;
-  logic                    gear_acquire;
-
-  always_comb begin
-    if (!dp_rst_n || !loop_enable) begin
-      gear_count_next = '0;
-    end else if (!(&gear_count)) begin
-      gear_count_next = gear_count + 1'b1;
-    end else begin
-      gear_count_next = gear_count;
-    end
-  end
-
-  always_ff @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      gear_count <= '0;
-    end else begin
-      gear_count <= gear_count_next;
-    end
-  end
-
-  // The gear of each update is decided one edge ahead, from the count that
-  // update will see, to keep the compare off the FREQ adder. The register runs
-  // through the datapath reset so that the first update after release has it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gear_acquire <= 1'b0;
-    end else begin
-      gear_acquire <= gear_count_next < acq_clocks;
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Rotation vote
   // --------------------------------------------------------------------------
   logic                    word_open;
@@ -86,6 +49,7 @@ module fr_cdr_loop
   run_t                    open_run;
   logic [CLOSED_RUN_W-1:0] closed_run;
   logic                    vote_fires;
+  logic                    vote_counts;
   logic                    vote_up;
   logic                    vote_down;
   run_t                    open_run_next;
@@ -102,8 +66,10 @@ module fr_cdr_loop
 
   // The first closed word of a run gives the exit sign, also when it fires
   assign exit_sign = (closed_run == '0) ? word_negative : exit_negative;
-  assign vote_up = vote_fires && open_run < lock_words && entry_negative && !exit_sign;
-  assign vote_down = vote_fires && open_run < lock_words && !entry_negative && exit_sign;
+  // Only a passage of at least VOTE_WORDS open words, short of a lock, votes
+  assign vote_counts = vote_fires && open_run >= run_t'(vote_words) && open_run < lock_words;
+  assign vote_up = vote_counts && entry_negative && !exit_sign;
+  assign vote_down = vote_counts && !entry_negative && exit_sign;
   assign open_run_next = (open_run < lock_words) ? open_run + 1'b1 : lock_words;
 
   always_ff @(posedge clk or negedge dp_rst_n) begin
@@ -151,33 +117,21 @@ module fr_cdr_loop
   // Proportional and integral terms
   // --------------------------------------------------------------------------
   phase_step_t                shifted_kp;
-  phase_step_t                shifted_kp_acq;
   logic signed [DETECT_W-1:0] shifted_ki;
-  logic signed [DETECT_W-1:0] shifted_ki_acq;
+  logic                       integrate;
   phase_step_t                proportional;
-  freq_sum_t                  integral_track;
-  freq_sum_t                  integral_acquire;
+  freq_sum_t                  integral;
   freq_sum_t                  vote_bits;
   logic                       vote_carry;
 
-  // Both gears are shifted and the gear picks afterwards, which keeps the
-  // counter compare out of series with the shifters. The shifts stand alone
-  // because an unsigned zero in the select would make them logical shifts.
-  // PHASE wraps, so the upper bits of the proportional term drop out.
-  assign shifted_kp     = phase_step_t'(detect_sum >>> kp);
-  assign shifted_kp_acq = phase_step_t'(detect_sum >>> kp_acq);
-  assign shifted_ki     = detect_sum >>> ki;
-  assign shifted_ki_acq = detect_sum >>> ki_acq;
+  // PHASE wraps, so the upper bits of the proportional term drop out
+  assign shifted_kp   = phase_step_t'(detect_sum >>> kp);
+  assign shifted_ki   = detect_sum >>> ki;
+  assign proportional = detect_valid ? shifted_kp : '0;
 
-  always_comb begin
-    proportional = '0;
-    if (detect_valid) begin
-      proportional = gear_acquire ? shifted_kp_acq : shifted_kp;
-    end
-  end
-
-  assign integral_track   = detect_valid ? freq_sum_t'(shifted_ki) : '0;
-  assign integral_acquire = detect_valid ? freq_sum_t'(shifted_ki_acq) : '0;
+  // With KI_OPEN a closed word leaves the integral alone
+  assign integrate    = detect_valid && (!ki_open || word_open);
+  assign integral     = integrate ? freq_sum_t'(shifted_ki) : '0;
 
   // A down vote adds the complement of FD_STEP and a carry into bit 0, so no
   // negation sits ahead of the FREQ adder.
@@ -195,8 +149,7 @@ module fr_cdr_loop
   // --------------------------------------------------------------------------
   // Phase and frequency
   // --------------------------------------------------------------------------
-  // The FREQ sum is formed once for each gear, each as a carry-save step and a
-  // parallel-prefix add, and the gear picks between the saturated results.
+  // The FREQ sum is a carry-save step and a parallel-prefix add, saturated
 
   // The carry out of the top bit is dropped, because every sum fits 22 bits
   function automatic freq_sum_t add_three(input freq_sum_t first, input freq_sum_t second,
@@ -223,19 +176,15 @@ module fr_cdr_loop
 
   logic signed [ FREQ_W-1:0] freq_signed;
   freq_sum_t                 freq_wide;
+  logic        [PHASE_W-1:0] phase_free;
   logic        [PHASE_W-1:0] phase_next;
-  logic        [ FREQ_W-1:0] freq_track;
-  logic        [ FREQ_W-1:0] freq_acquire;
   logic        [ FREQ_W-1:0] freq_next;
 
   assign freq_signed = $signed(freq);
-  assign freq_wide = freq_sum_t'(freq_signed);
-  assign phase_next = phase + PHASE_W'(proportional) +
-      PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE));
-
-  assign freq_track = saturate(add_three(freq_wide, integral_track, vote_bits, vote_carry));
-  assign freq_acquire = saturate(add_three(freq_wide, integral_acquire, vote_bits, vote_carry));
-  assign freq_next = gear_acquire ? freq_acquire : freq_track;
+  assign freq_wide   = freq_sum_t'(freq_signed);
+  assign phase_free  = phase + PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE));
+  assign phase_next  = phase_free + PHASE_W'(proportional);
+  assign freq_next   = saturate(add_three(freq_wide, integral, vote_bits, vote_carry));
 
   // PHASE takes the system reset only and holds through a datapath reset, so
   // dp_rst_n acts here as a load enable.
@@ -265,6 +214,20 @@ module fr_cdr_loop
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Values of the edge before, for the checks that span one update
+  logic [     PHASE_W-1:0] manual_phase_before;
+  logic [     PHASE_W-1:0] phase_free_before;
+  logic [LOCK_WORDS_W-1:0] lock_words_before;
+  logic                    run_grows;
+
+  always_ff @(posedge clk) begin
+    manual_phase_before <= {manual_code, PHASE_FRAC'(0)};
+    phase_free_before   <= phase_free;
+    lock_words_before   <= lock_words;
+  end
+
+  assign run_grows = dp_rst_n && loop_enable && detect_valid && eye_inside && word_open;
+
   a_datapath_reset_with_system :
   assert property (@(posedge clk) !rst_n |-> !dp_rst_n);
 
@@ -272,19 +235,19 @@ module fr_cdr_loop
   assert property (@(posedge clk) disable iff (!rst_n) !dp_rst_n |=> $stable(phase));
 
   a_phase_manual :
-  assert property (@(posedge clk) disable iff (!rst_n) dp_rst_n && !loop_enable |=> phase == {$past(
-      manual_code
-  ), PHASE_FRAC'(0)} && freq == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_rst_n && !loop_enable |=> phase == manual_phase_before && freq == '0);
 
   a_phase_loop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dp_rst_n && loop_enable && !detect_valid |=>
-      phase == $past(
-      phase + PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE))
-  ));
+      dp_rst_n && loop_enable && !detect_valid |=> phase == phase_free_before);
 
   a_one_vote :
   assert property (@(posedge clk) disable iff (!dp_rst_n) !(vote_up && vote_down));
+
+  a_vote_long_passage :
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      vote_up || vote_down |-> open_run >= run_t'(vote_words));
 
   a_closed_run_short :
   assert property (@(posedge clk) disable iff (!dp_rst_n) closed_run != '1);
@@ -294,19 +257,8 @@ module fr_cdr_loop
       !eye_inside |-> open_run == '0 && closed_run == '0);
 
   a_run_bounded :
-  assert property (@(posedge clk) disable iff (!dp_rst_n) $past(
-      dp_rst_n
-  ) && $past(
-      loop_enable
-  ) && $past(
-      detect_valid
-  ) && $past(
-      eye_inside
-  ) && $past(
-      word_open
-  ) |-> open_run <= $past(
-      lock_words
-  ));
+  assert property (@(posedge clk) disable iff (!dp_rst_n)
+      run_grows |=> open_run <= lock_words_before);
 
   // The carry-save sums equal the plain sum, saturated
   freq_sum_t              reference_integral;
@@ -316,9 +268,7 @@ module fr_cdr_loop
 
   always_comb begin
     reference_integral = '0;
-    if (detect_valid && gear_acquire) begin
-      reference_integral = freq_sum_t'(shifted_ki_acq);
-    end else if (detect_valid) begin
+    if (detect_valid && !(ki_open && !word_open)) begin
       reference_integral = freq_sum_t'(shifted_ki);
     end
     reference_vote = '0;

@@ -54,7 +54,7 @@ package fr_pkg;
   localparam int FD_STEP_W = 16;
   localparam int OPEN_MIN_W = 8;
   localparam int LOCK_WORDS_W = 10;
-  localparam int ACQ_CLOCKS_W = 16;
+  localparam int VOTE_WORDS_W = 6;
   localparam int AFE_LAT_W = 4;
   localparam int AFE_LAT_MAX = 8;
   localparam int CLOSE_WORDS_W = 4;
@@ -166,26 +166,25 @@ package fr_pkg;
   // The one configuration struct: the active datapath set plus the settings
   // that act when written
   typedef struct packed {
-    fr_dp_cfg_t               dp;
-    logic [ALIGN_W-1:0]       align;
-    logic [CODE_W-1:0]        manual_code;
-    logic [8:0]               prbs_word_errors;
-    logic [7:0]               prbs_bad_words;
-    logic                     cdr_loop;
-    logic [SHIFT_W-1:0]       cdr_kp;
-    logic [SHIFT_W-1:0]       cdr_ki;
-    logic [SHIFT_W-1:0]       cdr_kp_acq;
-    logic [SHIFT_W-1:0]       cdr_ki_acq;
-    logic [FD_STEP_W-1:0]     cdr_fd_step;
-    logic [OPEN_MIN_W-1:0]    cdr_open_min;
-    logic [LOCK_WORDS_W-1:0]  cdr_lock_words;
-    logic [ACQ_CLOCKS_W-1:0]  cdr_acq_clocks;
-    logic [AFE_LAT_W-1:0]     afe_latency;
-    logic [CLOSE_WORDS_W-1:0] cdr_close_words;
+    fr_dp_cfg_t                      dp;
+    logic [ALIGN_W-1:0]              align;
+    logic [CODE_W-1:0]               manual_code;
+    logic [8:0]                      prbs_word_errors;
+    logic [7:0]                      prbs_bad_words;
+    logic                            cdr_loop;
+    logic [SHIFT_W-1:0]              cdr_kp;
+    logic [SHIFT_W-1:0]              cdr_ki;
+    logic [FD_STEP_W-1:0]            cdr_fd_step;
+    logic [OPEN_MIN_W-1:0]           cdr_open_min;
+    logic                            cdr_ki_open;
+    logic [LOCK_WORDS_W-1:0]         cdr_lock_words;
+    logic [VOTE_WORDS_W-1:0]         cdr_vote_words;
+    logic [AFE_LAT_W-1:0]            afe_latency;
+    logic [CLOSE_WORDS_W-1:0]        cdr_close_words;
     logic [LEVELS-1:0][SAMPLE_W-1:0] level;
-    fr_adapt_en_t             adapt_en;
-    fr_adapt_step_t           adapt_step;
-    logic                     hist_run;
+    fr_adapt_en_t                    adapt_en;
+    fr_adapt_step_t                  adapt_step;
+    logic                            hist_run;
   } fr_cfg_t;
 
   // Single-clock commands from the register file

@@ -85,7 +85,6 @@ module fr_regs
   word_t                         cdr_ctrl_value;
   word_t                         cdr_fd_value;
   word_t                         cdr_lock_value;
-  word_t                         cdr_acq_value;
   word_t                         afe_latency_value;
   word_t                         cdr_phase_value;
   word_t                         cdr_freq_value;
@@ -161,17 +160,16 @@ module fr_regs
     cdr_ctrl_value[CDR_LOOP_BIT] = cfg.cdr_loop;
     cdr_ctrl_value[CDR_KP_LSB+:SHIFT_W] = cfg.cdr_kp;
     cdr_ctrl_value[CDR_KI_LSB+:SHIFT_W] = cfg.cdr_ki;
-    cdr_ctrl_value[CDR_KP_ACQ_LSB+:SHIFT_W] = cfg.cdr_kp_acq;
-    cdr_ctrl_value[CDR_KI_ACQ_LSB+:SHIFT_W] = cfg.cdr_ki_acq;
 
     cdr_fd_value = '0;
     cdr_fd_value[FD_STEP_LSB+:FD_STEP_W] = cfg.cdr_fd_step;
     cdr_fd_value[OPEN_MIN_LSB+:OPEN_MIN_W] = cfg.cdr_open_min;
     cdr_fd_value[CLOSE_WORDS_LSB+:CLOSE_WORDS_W] = cfg.cdr_close_words;
+    cdr_fd_value[KI_OPEN_BIT] = cfg.cdr_ki_open;
 
-    cdr_lock_value = APB_DATA_W'(cfg.cdr_lock_words);
-
-    cdr_acq_value = APB_DATA_W'(cfg.cdr_acq_clocks);
+    cdr_lock_value = '0;
+    cdr_lock_value[LOCK_WORDS_LSB+:LOCK_WORDS_W] = cfg.cdr_lock_words;
+    cdr_lock_value[VOTE_WORDS_LSB+:VOTE_WORDS_W] = cfg.cdr_vote_words;
 
     afe_latency_value = APB_DATA_W'(cfg.afe_latency);
 
@@ -299,7 +297,6 @@ module fr_regs
         read_only  = 1'b1;
         read_value = snap_dropped;
       end
-      CDR_ACQ_OFFSET:     read_value = cdr_acq_value;
       AFE_LATENCY_OFFSET: read_value = afe_latency_value;
       CDR_PHASE_OFFSET: begin
         read_only  = 1'b1;
@@ -458,7 +455,6 @@ module fr_regs
     write_enable.cdr_ctrl    = write && (address == CDR_CTRL_OFFSET);
     write_enable.cdr_fd      = write && (address == CDR_FD_OFFSET);
     write_enable.cdr_lock    = write && (address == CDR_LOCK_OFFSET);
-    write_enable.cdr_acq     = write && (address == CDR_ACQ_OFFSET);
     write_enable.afe_latency = write && (address == AFE_LATENCY_OFFSET);
     write_enable.level       = write && (address == LEVEL_OFFSET);
     write_enable.adapt_ctrl  = write && (address == ADAPT_CTRL_OFFSET);

@@ -45,13 +45,12 @@ module fr_regs_file
   logic                                 cdr_loop;
   logic             [      SHIFT_W-1:0] cdr_kp;
   logic             [      SHIFT_W-1:0] cdr_ki;
-  logic             [      SHIFT_W-1:0] cdr_kp_acq;
-  logic             [      SHIFT_W-1:0] cdr_ki_acq;
   logic             [    FD_STEP_W-1:0] cdr_fd_step;
   logic             [   OPEN_MIN_W-1:0] cdr_open_min;
-  logic             [ LOCK_WORDS_W-1:0] cdr_lock_words;
   logic             [CLOSE_WORDS_W-1:0] cdr_close_words;
-  logic             [ ACQ_CLOCKS_W-1:0] cdr_acq_clocks;
+  logic                                 cdr_ki_open;
+  logic             [ LOCK_WORDS_W-1:0] cdr_lock_words;
+  logic             [ VOTE_WORDS_W-1:0] cdr_vote_words;
   logic             [    AFE_LAT_W-1:0] afe_latency;
 
   // --------------------------------------------------------------------------
@@ -121,35 +120,30 @@ module fr_regs_file
       cdr_loop        <= 1'b0;
       cdr_kp          <= SHIFT_W'(KP_RESET);
       cdr_ki          <= SHIFT_W'(KI_RESET);
-      cdr_kp_acq      <= SHIFT_W'(KP_ACQ_RESET);
-      cdr_ki_acq      <= SHIFT_W'(KI_ACQ_RESET);
       cdr_fd_step     <= FD_STEP_W'(FD_STEP_RESET);
       cdr_open_min    <= OPEN_MIN_W'(OPEN_MIN_RESET);
       cdr_close_words <= CLOSE_WORDS_W'(CLOSE_WORDS_RESET);
+      cdr_ki_open     <= KI_OPEN_RESET;
       cdr_lock_words  <= LOCK_WORDS_W'(LOCK_WORDS_RESET);
-      cdr_acq_clocks  <= ACQ_CLOCKS_W'(ACQ_CLOCKS_RESET);
+      cdr_vote_words  <= VOTE_WORDS_W'(VOTE_WORDS_RESET);
       afe_latency     <= AFE_LAT_W'(AFE_LATENCY_RESET);
     end else begin
       if (write_enable.cdr_ctrl) begin
-        cdr_loop   <= write_value[CDR_LOOP_BIT];
-        cdr_kp     <= write_value[CDR_KP_LSB+:SHIFT_W];
-        cdr_ki     <= write_value[CDR_KI_LSB+:SHIFT_W];
-        cdr_kp_acq <= write_value[CDR_KP_ACQ_LSB+:SHIFT_W];
-        cdr_ki_acq <= write_value[CDR_KI_ACQ_LSB+:SHIFT_W];
+        cdr_loop <= write_value[CDR_LOOP_BIT];
+        cdr_kp   <= write_value[CDR_KP_LSB+:SHIFT_W];
+        cdr_ki   <= write_value[CDR_KI_LSB+:SHIFT_W];
       end
 
       if (write_enable.cdr_fd) begin
         cdr_fd_step     <= write_value[FD_STEP_LSB+:FD_STEP_W];
         cdr_open_min    <= write_value[OPEN_MIN_LSB+:OPEN_MIN_W];
         cdr_close_words <= write_value[CLOSE_WORDS_LSB+:CLOSE_WORDS_W];
+        cdr_ki_open     <= write_value[KI_OPEN_BIT];
       end
 
       if (write_enable.cdr_lock) begin
-        cdr_lock_words <= write_value[LOCK_WORDS_W-1:0];
-      end
-
-      if (write_enable.cdr_acq) begin
-        cdr_acq_clocks <= write_value[ACQ_CLOCKS_W-1:0];
+        cdr_lock_words <= write_value[LOCK_WORDS_LSB+:LOCK_WORDS_W];
+        cdr_vote_words <= write_value[VOTE_WORDS_LSB+:VOTE_WORDS_W];
       end
 
       if (write_enable.afe_latency) begin
@@ -337,13 +331,12 @@ module fr_regs_file
     cfg.cdr_loop         = cdr_loop;
     cfg.cdr_kp           = cdr_kp;
     cfg.cdr_ki           = cdr_ki;
-    cfg.cdr_kp_acq       = cdr_kp_acq;
-    cfg.cdr_ki_acq       = cdr_ki_acq;
     cfg.cdr_fd_step      = cdr_fd_step;
     cfg.cdr_open_min     = cdr_open_min;
     cfg.cdr_lock_words   = cdr_lock_words;
     cfg.cdr_close_words  = cdr_close_words;
-    cfg.cdr_acq_clocks   = cdr_acq_clocks;
+    cfg.cdr_ki_open      = cdr_ki_open;
+    cfg.cdr_vote_words   = cdr_vote_words;
     cfg.afe_latency      = afe_latency;
 
     cfg.level            = active_level;

@@ -45,7 +45,6 @@ package fr_regs_pkg;
   localparam address_t CNT_SLIP_FWD_OFFSET = 13'h09C;
   localparam address_t CNT_SLIP_BWD_OFFSET = 13'h0A0;
   localparam address_t CNT_DROPPED_OFFSET = 13'h0A4;
-  localparam address_t CDR_ACQ_OFFSET = 13'h0B0;
   localparam address_t AFE_LATENCY_OFFSET = 13'h0B4;
   localparam address_t CDR_PHASE_OFFSET = 13'h0C0;
   localparam address_t CDR_FREQ_OFFSET = 13'h0C4;
@@ -109,11 +108,12 @@ package fr_regs_pkg;
   localparam int CDR_LOOP_BIT = 0;
   localparam int CDR_KP_LSB = 4;
   localparam int CDR_KI_LSB = 8;
-  localparam int CDR_KP_ACQ_LSB = 12;
-  localparam int CDR_KI_ACQ_LSB = 16;
   localparam int FD_STEP_LSB = 0;
   localparam int OPEN_MIN_LSB = 16;
   localparam int CLOSE_WORDS_LSB = 24;
+  localparam int KI_OPEN_BIT = 28;
+  localparam int LOCK_WORDS_LSB = 0;
+  localparam int VOTE_WORDS_LSB = 16;
   localparam int MODE_MLSE_BIT = 1;
   localparam int ADAPT_TAP_EN_LSB = 0;
   localparam int ADAPT_H1_EN_BIT = 8;
@@ -146,18 +146,20 @@ package fr_regs_pkg;
   localparam int SYMBOLS_LOG2 = $clog2(SYMBOLS);
   localparam int KP_RESET = clamp_to_field(SYMBOLS_LOG2 - 3, SHIFT_W);
   localparam int KI_RESET = clamp_to_field(SYMBOLS_LOG2 - 2, SHIFT_W);
-  localparam int KP_ACQ_RESET = clamp_to_field(KP_RESET - 1, SHIFT_W);
-  localparam int KI_ACQ_RESET = clamp_to_field(KI_RESET - 1, SHIFT_W);
-  localparam int FD_STEP_RESET = 'h8000;
   // Wide words take a lower open-eye count and longer runs to hold the vote
   // and the lock indication steady in noise, narrow words a longer exit run.
+  // Narrow words also take a finer vote step, integrate open words only and
+  // vote only from long passages, because a closed narrow word's detector
+  // output and a short passage are mostly noise.
   localparam bit WIDE_WORDS = SYMBOLS >= 32;
+  localparam int FD_STEP_RESET = WIDE_WORDS ? 'h8000 : 'h1000;
+  localparam bit KI_OPEN_RESET = !WIDE_WORDS;
+  localparam int VOTE_WORDS_RESET = WIDE_WORDS ? 0 : 24;
   localparam int OPEN_MIN_RESET = clamp_to_field(
       WIDE_WORDS ? 11 * SYMBOLS / 16 : 3 * SYMBOLS / 4, OPEN_MIN_W
   );
   localparam int CLOSE_WORDS_RESET = WIDE_WORDS ? 6 : 11;
   localparam int LOCK_WORDS_RESET = WIDE_WORDS ? 512 : 256;
-  localparam int ACQ_CLOCKS_RESET = 0;
   localparam int AFE_LATENCY_RESET = 2;
   localparam int AFE_LATENCY_MIN = 1;
 
@@ -182,7 +184,6 @@ package fr_regs_pkg;
     logic              cdr_ctrl;
     logic              cdr_fd;
     logic              cdr_lock;
-    logic              cdr_acq;
     logic              afe_latency;
     logic              level;
     logic              adapt_ctrl;

@@ -383,7 +383,6 @@ typedef struct {
   uint32_t ctrl;
   uint32_t fd;
   uint32_t lock;
-  uint32_t acq;
   uint32_t afe_latency;
 } fr_cdr_regs;
 
@@ -395,7 +394,6 @@ typedef struct {
   int      exit_neg;
   int      open_run;
   int      closed_run;
-  int      gear;
   int      locked;
 } fr_loop_state;
 
@@ -439,7 +437,6 @@ typedef struct {
 
   /* clock recovery */
   fr_loop_state loop;
-  uint32_t      acq_prior;
   int           unwrapped;
   int           last_code;
   int           first_word;
@@ -489,7 +486,7 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol);
 int  fr_rxm_pready(const fr_rx_model *rxm);
 int  fr_rxm_apb_wait(const fr_rx_model *rxm, int write, uint32_t addr);
 int  fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
-                  int close_words);
+                  int close_words, int vote_words);
 void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_entry *word);
 
 /* ----------------------------------------------------------------------------

@@ -25,12 +25,13 @@
 #define PRBS_CTRL_BITS  0x00FF01FFu
 #define CDR_CTRL_BITS   (FR_CDR_CTRL_LOOP |                                         \
                          FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KP_SHIFT |            \
-                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KI_SHIFT |            \
-                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KP_ACQ_SHIFT |        \
-                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KI_ACQ_SHIFT)
+                         FR_CDR_CTRL_GAIN_MASK << FR_CDR_CTRL_KI_SHIFT)
 #define CDR_FD_BITS     (FR_CDR_FD_FD_STEP_MASK << FR_CDR_FD_FD_STEP_SHIFT |        \
                          FR_CDR_FD_OPEN_MIN_MASK << FR_CDR_FD_OPEN_MIN_SHIFT |      \
-                         FR_CDR_FD_CLOSE_WORDS_MASK << FR_CDR_FD_CLOSE_WORDS_SHIFT)
+                         FR_CDR_FD_CLOSE_WORDS_MASK << FR_CDR_FD_CLOSE_WORDS_SHIFT | \
+                         FR_CDR_FD_KI_OPEN)
+#define CDR_LOCK_BITS   (FR_CDR_LOCK_LOCK_WORDS_MASK |                              \
+                         FR_CDR_LOCK_VOTE_WORDS_MASK << FR_CDR_LOCK_VOTE_WORDS_SHIFT)
 
 /* ----------------------------------------------------------------------------
  * Loop number formats
@@ -38,7 +39,6 @@
 #define PHASE_MASK   0xFFFFu
 #define FREQ_MAX     ((1 << 19) - 1)
 #define FREQ_MIN     (-(1 << 19))
-#define GEAR_MAX     0xFFFF
 #define CODE_SHIFT   FR_CDR_PHASE_FRAC_BITS
 #define FREQ_TO_PHASE 7
 
@@ -81,10 +81,8 @@ void fr_rxm_reset(fr_rx_model *rxm) {
   rxm->cdr.ctrl = FR_CDR_CTRL_RESET(rxm->symbols);
   rxm->cdr.fd = FR_CDR_FD_RESET(rxm->symbols);
   rxm->cdr.lock = FR_CDR_LOCK_RESET(rxm->symbols);
-  rxm->cdr.acq = FR_CDR_ACQ_RESET;
   rxm->cdr.afe_latency = FR_AFE_LATENCY_RESET;
   rxm->cdr_before = rxm->cdr;
-  rxm->acq_prior = rxm->cdr.acq;
   for (int i = 0; i < FR_QUEUE; i++) rxm->slip_edge[i] = -1;
 
   rxm->adapt_ctrl = FR_ADAPT_CTRL_RESET;
@@ -158,7 +156,6 @@ static uint32_t *cdr_field(fr_rx_model *rxm, uint32_t offset) {
     case FR_CDR_CTRL:    return &rxm->cdr.ctrl;
     case FR_CDR_FD:      return &rxm->cdr.fd;
     case FR_CDR_LOCK:    return &rxm->cdr.lock;
-    case FR_CDR_ACQ:     return &rxm->cdr.acq;
     case FR_AFE_LATENCY: return &rxm->cdr.afe_latency;
     default:             return NULL;
   }
@@ -185,8 +182,7 @@ static uint32_t stored_bits(const fr_rx_model *rxm, uint32_t offset) {
     case FR_CDR_MANUAL:  return FR_CDR_MANUAL_CODE_MASK;
     case FR_CDR_CTRL:    return CDR_CTRL_BITS;
     case FR_CDR_FD:      return CDR_FD_BITS;
-    case FR_CDR_LOCK:    return FR_CDR_LOCK_LOCK_WORDS_MASK;
-    case FR_CDR_ACQ:     return FR_CDR_ACQ_CLOCKS_MASK;
+    case FR_CDR_LOCK:    return CDR_LOCK_BITS;
     case FR_AFE_LATENCY: return FR_AFE_LATENCY_MASK;
     case FR_PRBS_CTRL:   return PRBS_CTRL_BITS;
     default:             return 0;
@@ -239,7 +235,6 @@ static int access_of(const fr_rx_model *rxm, uint32_t offset) {
     case FR_CDR_CTRL:
     case FR_CDR_FD:
     case FR_CDR_LOCK:
-    case FR_CDR_ACQ:
     case FR_AFE_LATENCY:
     case FR_PRBS_CTRL:
     case FR_CNT_CTRL:
@@ -618,7 +613,6 @@ static void clear_tracking(fr_loop_state *loop) {
   loop->exit_neg = 0;
   loop->open_run = 0;
   loop->closed_run = 0;
-  loop->gear = 0;
   loop->locked = 0;
 }
 
@@ -626,9 +620,10 @@ static int field_of(uint32_t value, int shift, uint32_t mask) {
   return (int)((value >> shift) & mask);
 }
 
-/* Returns the vote of one valid word reaching the loop */
+/* Returns the vote of one valid word reaching the loop. A passage votes only
+ * when its open run reached VOTE_WORDS and stayed below LOCK_WORDS. */
 int fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
-                 int close_words) {
+                 int close_words, int vote_words) {
   int open = open_count >= open_min;
   int neg = detector < 0;
   int fired;
@@ -654,8 +649,10 @@ int fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min
   if (loop->closed_run < (close_words > 0 ? close_words : 1)) return 0;
 
   fired = 0;
-  if (loop->open_run < lock_words && loop->entry_neg && !loop->exit_neg) fired = 1;
-  if (loop->open_run < lock_words && !loop->entry_neg && loop->exit_neg) fired = -1;
+  if (loop->open_run >= vote_words && loop->open_run < lock_words) {
+    if (loop->entry_neg && !loop->exit_neg) fired = 1;
+    if (!loop->entry_neg && loop->exit_neg) fired = -1;
+  }
   loop->inside = 0;
   loop->open_run = 0;
   loop->closed_run = 0;
@@ -667,13 +664,14 @@ void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_en
   int lock_words = field_of(regs->lock, 0, FR_CDR_LOCK_LOCK_WORDS_MASK);
   int open_min = field_of(regs->fd, FR_CDR_FD_OPEN_MIN_SHIFT, FR_CDR_FD_OPEN_MIN_MASK);
   int close_words = field_of(regs->fd, FR_CDR_FD_CLOSE_WORDS_SHIFT, FR_CDR_FD_CLOSE_WORDS_MASK);
+  int vote_words = field_of(regs->lock, FR_CDR_LOCK_VOTE_WORDS_SHIFT, FR_CDR_LOCK_VOTE_WORDS_MASK);
   int fd_step = field_of(regs->fd, FR_CDR_FD_FD_STEP_SHIFT, FR_CDR_FD_FD_STEP_MASK);
+  int kp = field_of(regs->ctrl, FR_CDR_CTRL_KP_SHIFT, FR_CDR_CTRL_GAIN_MASK);
+  int ki = field_of(regs->ctrl, FR_CDR_CTRL_KI_SHIFT, FR_CDR_CTRL_GAIN_MASK);
   int detector = word->valid ? word->detector : 0;
+  int integral;
   int64_t freq_sum;
   int64_t phase_sum;
-  int acquiring;
-  int kp;
-  int ki;
   int fired = 0;
 
   if (!(regs->ctrl & FR_CDR_CTRL_LOOP)) {
@@ -683,17 +681,17 @@ void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_en
     return;
   }
 
-  acquiring = loop->gear < field_of(regs->acq, 0, FR_CDR_ACQ_CLOCKS_MASK);
-  kp = field_of(regs->ctrl, acquiring ? FR_CDR_CTRL_KP_ACQ_SHIFT : FR_CDR_CTRL_KP_SHIFT, FR_CDR_CTRL_GAIN_MASK);
-  ki = field_of(regs->ctrl, acquiring ? FR_CDR_CTRL_KI_ACQ_SHIFT : FR_CDR_CTRL_KI_SHIFT, FR_CDR_CTRL_GAIN_MASK);
-  if (word->valid) fired = fr_loop_vote(loop, word->detector, word->open, open_min, lock_words, close_words);
+  if (word->valid) fired = fr_loop_vote(loop, word->detector, word->open, open_min, lock_words, close_words, vote_words);
+
+  /* With KI_OPEN a closed word leaves the integral alone */
+  integral = (word->valid ? (detector >> ki) : 0);
+  if ((regs->fd & FR_CDR_FD_KI_OPEN) && word->open < open_min) integral = 0;
 
   /* both updates use FREQ from before the edge */
   phase_sum = (int64_t)loop->phase + (word->valid ? (detector >> kp) : 0) + (loop->freq >> FREQ_TO_PHASE);
-  freq_sum = (int64_t)loop->freq + (word->valid ? (detector >> ki) : 0) + (int64_t)fired * fd_step;
+  freq_sum = (int64_t)loop->freq + integral + (int64_t)fired * fd_step;
   loop->phase = (uint32_t)(phase_sum & PHASE_MASK);
   loop->freq = (int32_t)(freq_sum > FREQ_MAX ? FREQ_MAX : freq_sum < FREQ_MIN ? FREQ_MIN : freq_sum);
-  if (loop->gear < GEAR_MAX) loop->gear++;
   loop->locked = loop->inside && loop->open_run >= lock_words;
 }
 
@@ -708,9 +706,7 @@ static void update_loop(fr_rx_model *rxm) {
     rxm->loop_head = (rxm->loop_head + 1) % FR_QUEUE;
     rxm->loop_count--;
   }
-  /* The gear of an update is decided one edge ahead */
   regs = rxm->cdr_before;
-  regs.acq = rxm->acq_prior;
   fr_loop_step(&rxm->loop, &regs, &word);
 }
 
@@ -762,7 +758,6 @@ static void adapt(fr_rx_model *rxm) {
  * Rising edge
  * ------------------------------------------------------------------------- */
 static void end_edge(fr_rx_model *rxm) {
-  rxm->acq_prior = rxm->cdr_before.acq;
   rxm->active_history[rxm->edge % (FR_APPLY_LATENCY + 1)] = rxm->active;
   rxm->cdr_before = rxm->cdr;
   rxm->adapt_ctrl_before = rxm->adapt_ctrl;

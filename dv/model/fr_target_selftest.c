@@ -120,7 +120,7 @@ static void test_registers(void) {
       {FR_TRIM(0), 0x8000}, {FR_TRIM(7), 0x8000},      {FR_FFE_TAP_LO, 0x40},  {FR_FFE_TAP_HI, 0x0},
       {FR_FFE_CTRL, 0x6},   {FR_DFE, 0x0},             {FR_THRESH, 0x3000D0},  {FR_CDR_MANUAL, 0x0},
       {FR_PRBS_CTRL, (int)FR_PRBS_CTRL_RESET(16)}, {FR_CNT_CTRL, 0x0}, {FR_CNT_WORDS, 0},      {FR_CNT_PRBS_BITS_HI, 0},
-      {FR_CDR_CTRL, 0x00010210}, {FR_CDR_FD, 0x0B0C8000},   {FR_CDR_LOCK, 0x100},   {FR_CDR_ACQ, 0x0},
+      {FR_CDR_CTRL, 0x00000210}, {FR_CDR_FD, 0x1B0C1000},   {FR_CDR_LOCK, 0x00180100},
       {FR_AFE_LATENCY, 0x2},     {FR_CDR_PHASE, 0x0},       {FR_CDR_FREQ, 0x0},     {FR_CNT_SLIP_FWD, 0},
       {FR_CNT_SLIP_BWD, 0},      {FR_CNT_DROPPED, 0},       {FR_DETECT, 0x34},
       {FR_MLSE, 0x0},            {FR_LEVEL, 0x4818E8B8},    {FR_ADAPT_CTRL, 0x0},   {FR_ADAPT_STEP, 0x66666},
@@ -187,10 +187,10 @@ static void test_registers(void) {
   CHECK(transfer(&b, 1, FR_CTRL, 0, 0x0, &data) == 0 && reg_read(&b, FR_CTRL) == 1, "CTRL without strobe");
 
   /* clock recovery fields */
-  CHECK(reg_write(&b, FR_CDR_CTRL, -1) == 0 && reg_read(&b, FR_CDR_CTRL) == 0x000FFFF1, "CDR_CTRL fields");
-  CHECK(reg_write(&b, FR_CDR_FD, -1) == 0 && reg_read(&b, FR_CDR_FD) == 0x0FFFFFFF, "CDR_FD fields");
-  CHECK(reg_write(&b, FR_CDR_LOCK, -1) == 0 && reg_read(&b, FR_CDR_LOCK) == 0x3FF, "CDR_LOCK field");
-  CHECK(reg_write(&b, FR_CDR_ACQ, -1) == 0 && reg_read(&b, FR_CDR_ACQ) == 0xFFFF, "CDR_ACQ field");
+  CHECK(reg_write(&b, FR_CDR_CTRL, -1) == 0 && reg_read(&b, FR_CDR_CTRL) == 0x00000FF1, "CDR_CTRL fields");
+  CHECK(reg_write(&b, FR_CDR_FD, -1) == 0 && reg_read(&b, FR_CDR_FD) == 0x1FFFFFFF, "CDR_FD fields");
+  CHECK(reg_write(&b, FR_CDR_LOCK, -1) == 0 && reg_read(&b, FR_CDR_LOCK) == 0x003F03FF, "CDR_LOCK fields");
+  CHECK(reg_write(&b, 0x0B0, -1) == 1, "0x0B0 is unmapped");
   CHECK(reg_write(&b, FR_CDR_MANUAL, -1) == 0 && reg_read(&b, FR_CDR_MANUAL) == 0x7F, "CDR_MANUAL field");
   for (size_t i = 0; i < sizeof latency_refused / sizeof latency_refused[0]; i++)
     CHECK(reg_write(&b, FR_AFE_LATENCY, latency_refused[i]) == 1 && reg_read(&b, FR_AFE_LATENCY) == 2,
@@ -202,7 +202,7 @@ static void test_registers(void) {
 
   /* build-dependent reset values at 128 symbols */
   start(&b, 128, 1);
-  CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00043540, "CDR_CTRL reset at 128");
+  CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00000540, "CDR_CTRL reset at 128");
   CHECK(reg_read(&b, FR_CDR_FD) == 0x06588000 && reg_read(&b, FR_CDR_LOCK) == 0x200, "CDR_FD and CDR_LOCK reset at 128");
   free(b.m);
 }
@@ -375,7 +375,7 @@ static void test_channel(void) {
 /* ----------------------------------------------------------------------------
  * Loop filter and rotation vote
  * ------------------------------------------------------------------------- */
-static fr_cdr_regs loop_regs(uint32_t ctrl, uint32_t acq, uint32_t lock) {
+static fr_cdr_regs loop_regs(uint32_t ctrl, uint32_t lock) {
   fr_cdr_regs regs;
 
   memset(&regs, 0, sizeof regs);
@@ -383,7 +383,6 @@ static fr_cdr_regs loop_regs(uint32_t ctrl, uint32_t acq, uint32_t lock) {
   regs.ctrl = ctrl;
   regs.fd = 0x000C8000;
   regs.lock = lock;
-  regs.acq = acq;
   regs.afe_latency = 2;
   return regs;
 }
@@ -395,8 +394,8 @@ static void step_word(fr_loop_state *loop, const fr_cdr_regs *regs, int valid, i
 }
 
 static void test_loop(void) {
-  /* KP 4, KI 5, KP_ACQ 1, KI_ACQ 2 */
-  fr_cdr_regs regs = loop_regs(0x00021541, 0, 256);
+  /* KP 4, KI 5 */
+  fr_cdr_regs regs = loop_regs(0x00000541, 256);
   fr_loop_state loop;
   int votes[8];
 
@@ -423,57 +422,64 @@ static void test_loop(void) {
   step_word(&loop, &regs, 1, -10000, 0);
   CHECK(loop.freq == -(1 << 19), "FREQ saturates low: %d", loop.freq);
 
-  /* acquisition gear of two updates */
-  regs = loop_regs(0x00021541, 2, 256);
+  /* KI_OPEN keeps closed words out of the integral only */
+  regs = loop_regs(0x00000541, 256);
+  regs.fd |= FR_CDR_FD_KI_OPEN;
   memset(&loop, 0, sizeof loop);
-  step_word(&loop, &regs, 1, 100, 0);
-  CHECK(loop.phase == 50 && loop.freq == 25 && loop.gear == 1, "gear update 1: phase %u freq %d", loop.phase, loop.freq);
-  step_word(&loop, &regs, 0, 0, 0);
-  loop.phase = 0;
-  loop.freq = 0;
-  step_word(&loop, &regs, 1, 100, 0);
-  CHECK(loop.phase == 6 && loop.freq == 3 && loop.gear == 3, "gear off after two updates");
+  step_word(&loop, &regs, 1, 100, 11);
+  CHECK(loop.phase == 6 && loop.freq == 0, "closed word with KI_OPEN: phase %u freq %d", loop.phase, loop.freq);
+  step_word(&loop, &regs, 1, 100, 12);
+  CHECK(loop.phase == 12 && loop.freq == 3, "open word with KI_OPEN: phase %u freq %d", loop.phase, loop.freq);
 
   /* manual mode */
-  regs = loop_regs(0x00021540, 2, 256);
+  regs = loop_regs(0x00000540, 256);
   step_word(&loop, &regs, 1, 100, 100);
-  CHECK(loop.phase == 0xAA00 && loop.freq == 0 && loop.gear == 0, "manual mode loads the code");
+  CHECK(loop.phase == 0xAA00 && loop.freq == 0 && !loop.inside, "manual mode loads the code");
 
   /* vote +1: entered negative, left positive */
   memset(&loop, 0, sizeof loop);
-  votes[0] = fr_loop_vote(&loop, 50, 5, 12, 256, 3);
+  votes[0] = fr_loop_vote(&loop, 50, 5, 12, 256, 3, 0);
   CHECK(votes[0] == 0 && !loop.inside, "closed word outside");
-  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3);
-  votes[1] = fr_loop_vote(&loop, 50, 16, 12, 256, 3);
-  votes[2] = fr_loop_vote(&loop, 50, 3, 12, 256, 3);
-  votes[3] = fr_loop_vote(&loop, -50, 3, 12, 256, 3);
+  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3, 0);
+  votes[1] = fr_loop_vote(&loop, 50, 16, 12, 256, 3, 0);
+  votes[2] = fr_loop_vote(&loop, 50, 3, 12, 256, 3, 0);
+  votes[3] = fr_loop_vote(&loop, -50, 3, 12, 256, 3, 0);
   CHECK(loop.inside && loop.entry_neg && !loop.exit_neg && loop.open_run == 2 && loop.closed_run == 2, "vote state");
-  votes[4] = fr_loop_vote(&loop, -50, 3, 12, 256, 3);
+  votes[4] = fr_loop_vote(&loop, -50, 3, 12, 256, 3, 0);
   CHECK(!votes[0] && !votes[1] && !votes[2] && !votes[3] && votes[4] == 1, "vote +1 on the third closed word");
   CHECK(!loop.inside && loop.open_run == 0 && loop.closed_run == 0, "vote leaves the eye");
 
   /* vote -1, and no vote when entry and exit agree */
-  votes[0] = fr_loop_vote(&loop, 50, 12, 12, 256, 3);
-  votes[1] = fr_loop_vote(&loop, -50, 0, 12, 256, 3);
-  votes[2] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
-  votes[3] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[0] = fr_loop_vote(&loop, 50, 12, 12, 256, 3, 0);
+  votes[1] = fr_loop_vote(&loop, -50, 0, 12, 256, 3, 0);
+  votes[2] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
+  votes[3] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
   CHECK(votes[3] == -1, "vote -1");
-  votes[0] = fr_loop_vote(&loop, 50, 12, 12, 256, 3);
-  for (int i = 1; i < 4; i++) votes[i] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[0] = fr_loop_vote(&loop, 50, 12, 12, 256, 3, 0);
+  for (int i = 1; i < 4; i++) votes[i] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
   CHECK(votes[3] == 0 && !loop.inside, "no vote for equal signs");
 
   /* an open word ends a closed run, and the exit sign is the first of three */
-  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3);
-  votes[1] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
-  votes[2] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
-  votes[3] = fr_loop_vote(&loop, 50, 12, 12, 256, 3);
-  votes[4] = fr_loop_vote(&loop, -50, 0, 12, 256, 3);
-  votes[5] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
-  votes[6] = fr_loop_vote(&loop, 50, 0, 12, 256, 3);
+  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3, 0);
+  votes[1] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
+  votes[2] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
+  votes[3] = fr_loop_vote(&loop, 50, 12, 12, 256, 3, 0);
+  votes[4] = fr_loop_vote(&loop, -50, 0, 12, 256, 3, 0);
+  votes[5] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
+  votes[6] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 0);
   CHECK(!votes[2] && !votes[5] && votes[6] == 0 && !loop.inside, "open word restarts the closed run");
 
+  /* a passage shorter than VOTE_WORDS leaves without a vote */
+  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3, 2);
+  for (int i = 1; i < 4; i++) votes[i] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 2);
+  CHECK(votes[3] == 0 && !loop.inside, "no vote from one open word with VOTE_WORDS 2");
+  votes[0] = fr_loop_vote(&loop, -50, 12, 12, 256, 3, 2);
+  votes[1] = fr_loop_vote(&loop, -50, 12, 12, 256, 3, 2);
+  for (int i = 2; i < 5; i++) votes[i] = fr_loop_vote(&loop, 50, 0, 12, 256, 3, 2);
+  CHECK(votes[4] == 1 && !loop.inside, "vote +1 from two open words with VOTE_WORDS 2");
+
   /* lock after LOCK_WORDS open words, and no vote from a locked run */
-  regs = loop_regs(0x00021541, 0, 4);
+  regs = loop_regs(0x00000541, 4);
   regs.fd = 0x000C8000;
   memset(&loop, 0, sizeof loop);
   for (int i = 0; i < 3; i++) step_word(&loop, &regs, 1, -2, 12);
@@ -821,7 +827,7 @@ static void test_cdr_reset(void) {
   tick(&b);
   CHECK(reg_read(&b, FR_CDR_PHASE) == 0 && reg_read(&b, FR_CDR_FREQ) == 0 && fr_rx_code(b.m) == 0,
         "rst_n clears the loop");
-  CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00010210, "rst_n returns CDR_CTRL to manual");
+  CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00000210, "rst_n returns CDR_CTRL to manual");
   free(b.m);
 }
 

@@ -209,13 +209,13 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     data_t       enables;
     int          ideal_h1;
     int          lock_edge;
+    counts_t     counts;
     config_set = mistuned_config(nrz, mlse);
 
-    // The rotation vote is turned off, because it reads the eye opening,
-    // which the mistuned start keeps closed, and the channel has no ppm
-    // offset. With the vote on, PAM4 on 1 + 0.6D rotated the phase through
-    // dozens of slips while the set converged.
-    start_adapt_link(config_set, mistuned_levels(nrz), 1'b1, cdr_fd_reset() & 32'hFFFF_0000);
+    // The clock recovery runs at its reset values. The channel has no ppm
+    // offset, so any slip is a rotation that the closed eye of the mistuned
+    // start set off.
+    start_adapt_link(config_set, mistuned_levels(nrz), 1'b1);
     cycles(1500);
     lock_edge = edge_count;
     read_live_set(start_set);
@@ -259,9 +259,89 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
       end
     end
     check_threshold_rule(live, nrz);
+    check_snapshot(counts);
+    $display("tb: slips during convergence: %0d forward, %0d backward", counts.slip_forward,
+             counts.slip_backward);
+    require(counts.slip_forward == 0 && counts.slip_backward == 0, $sformatf(
+            "%0d forward and %0d backward slips with no ppm offset", counts.slip_forward,
+            counts.slip_backward));
     drain();
     check_accounting(1'b0, lock_edge);
     pass(ADAPT_WORDS_COARSE + ADAPT_WORDS_FINE);
+  endtask
+
+  // ==========================================================================
+  // Lock with every value adapting
+  // ==========================================================================
+  // The loop takes over at its reset values from a random phase at a ppm
+  // offset, with a mistuned set that adapts from the takeover on. The seed
+  // picks the line code and detector. The loop must lock, every value must
+  // converge, and from the first CDR_LOCKED on the symbols must run on with
+  // the phase held to the true phase of the converged set.
+  task test_adapt_lock();
+    fr_tb_config config_set;
+    live_set_t   start_set;
+    live_set_t   live;
+    bit          nrz;
+    bit          mlse;
+    int          first;
+    int          last;
+    real         largest;
+    real         rms;
+    data_t       enables;
+    nrz        = seed % 4 >= 2;
+    mlse       = seed % 2 == 1;
+    config_set = mistuned_config(nrz, mlse);
+    start_adapt_link(config_set, mistuned_levels(nrz), 1'b1);
+    read_live_set(start_set);
+    frozen_tap   = ADAPT_CURSOR - 1;
+    frozen_value = start_set.tap[frozen_tap];
+    enables = tap_enables(ADAPT_CURSOR, 1'b0) | ADAPT_H1_EN | (mlse ? ADAPT_A_EN : 0) |
+        ADAPT_LEVEL_EN | ADAPT_AGC_EN;
+    write(FR_ADAPT_STEP, adapt_steps(1, 1, 1, 1, 1), 4'hF, 0);
+    write(FR_ADAPT_CTRL, enables, 4'hF, 0);
+    track(ADAPT_WORDS_COARSE);
+    write(FR_ADAPT_STEP, adapt_steps(3, 3, 3, 3, 4), 4'hF, 0);
+    track(ADAPT_WORDS_COARSE + ADAPT_WORDS_FINE);
+    write(FR_ADAPT_CTRL, 0, 4'hF, 0);
+    read_live_set(live);
+    $display("tb: adapted lock %0d ppm, nrz %0d, mlse %0d, start %.3f UI, CDR_LOCKED at clock %0d",
+             ppm, nrz, mlse, start_phase, locked_edge > 0 ? locked_edge - takeover_edge : -1);
+    $display("tb: start %s", live_text(start_set));
+    $display("tb: converged %s", live_text(live));
+    require(locked_edge > 0, "CDR_LOCKED never read high");
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      if (k != ADAPT_CURSOR && k != ADAPT_CURSOR - 1 && k != ADAPT_CURSOR + 1) begin
+        require_near($sformatf("tap %0d", k), live.tap[k], 0, TAP_TOLERANCE);
+      end
+    end
+    require_near("h1", live.h1, mlse ? POST_CURSOR_H1 : 0, H1_TOLERANCE);
+    if (mlse) require_near("a", live.a, POST_CURSOR_H1, H1_TOLERANCE);
+    require_near("AGC", live.agc, UNITY_AGC, AGC_TOLERANCE);
+    for (int j = 0; j < LEVELS; j++) begin
+      if (!nrz || j == 0 || j == 3) begin
+        require_near($sformatf("level estimate %0d", j), live.level[j], (2 * j - 3) * LEVEL_UNIT,
+                     LEVEL_TOLERANCE);
+      end
+    end
+    check_threshold_rule(live, nrz);
+
+    // Phase against the true phase of the converged set, from the first word
+    // built after the search
+    start_phase_record();
+    first = edge_count + 2;
+    track(edge_count - takeover_edge + LOCK_CLOCKS / 4);
+    last = edge_count;
+    phase_figures(first, last, largest, rms);
+    $display("tb: adapted lock held over %0d clocks: largest error %.4f UI, RMS %.4f UI",
+             last - first + 1, largest, rms);
+    require(largest <= LOCK_BOUND, $sformatf(
+            "phase error %.4f UI after convergence, the target is 1/16 UI", largest));
+    require(rms <= RMS_BOUND, $sformatf(
+            "RMS phase error %.4f UI after convergence, the target is 1/32 UI", rms));
+    drain();
+    check_accounting(1'b0, locked_edge);
+    pass(LOCK_CLOCKS / 4);
   endtask
 
   // ==========================================================================
@@ -1075,6 +1155,13 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
       "tb_adapt_dp_reset", "tb_adapt_rst_n", "tb_adapt_disable", "tb_adapt_apply":
       start("tb_adapt.scn");
       "tb_adapt_loop": lock_channel(seed % 2 == 1 ? 200 : -200, 1'b1);
+      "tb_adapt_lock_plus", "tb_adapt_lock_minus": begin
+        start(seed % 2 == 1 ? "tb_adapt_mlse.scn" : "tb_adapt.scn");
+        ppm = test_name == "tb_adapt_lock_plus" ? 200 : -200;
+        model_set("ppm", ppm);
+        start_phase = rng.range(0, 999) / 1000.0;
+        model_set("delay", start_phase);
+      end
       "tb_hist_hazard", "tb_hist_clear": begin
         start("tb_silent.scn");
         hazard_pattern();
@@ -1092,6 +1179,7 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
       "tb_adapt_pam4", "tb_adapt_pam4_mlse": set_transmitter(1'b0, 1'b0, 1'b0);
       "tb_adapt_nrz", "tb_adapt_nrz_mlse", "tb_adapt_nrz_threshold":
       set_transmitter(1'b1, 1'b0, 1'b0);
+      "tb_adapt_lock_plus", "tb_adapt_lock_minus": set_transmitter(seed % 4 >= 2, 1'b0, 1'b0);
       default: ;
     endcase
     if (test_name.substr(0, 8) == "tb_adapt_" || test_name.substr(0, 7) == "tb_hist_") begin
@@ -1111,6 +1199,7 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
       "tb_adapt_disable":       test_adapt_disable();
       "tb_adapt_apply":         test_adapt_apply();
       "tb_adapt_loop":          test_adapt_loop();
+      "tb_adapt_lock_plus", "tb_adapt_lock_minus": test_adapt_lock();
       "tb_hist_hazard":         test_hist_hazard();
       "tb_hist_clear":          test_hist_clear();
       "tb_hist_random":         test_hist_random();

@@ -276,7 +276,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     set_loop(1'b1);
     code_edge = STEP_WORD + 1 - afe_latency;
     while (edge_count < code_edge - 30) cycles(1);
-    set_loop(1'b1, cdr_ctrl_word(1'b0, 0, cdr_ctrl_reset() >> 8 & 15, 0, 1));
+    set_loop(1'b1, cdr_ctrl_word(1'b0, 0, cdr_ctrl_reset() >> 8 & 15));
 
     // Fill above S - 8 + cursor
     held     = loop_fill > SYMBOLS - FFE_TAPS + lock_config().cursor;
@@ -764,8 +764,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     set_manual_code(64);
     cycles(2);
 
-    // Acquisition gear, then every field changed under the loop
-    write(FR_CDR_ACQ, 400, 4'hF, 0);
+    // Every field changed under the loop
     set_loop(1'b1);
     for (int round = 0; round < 40; round++) begin
       for (int i = 0; i < 6; i++) read_live();
@@ -773,16 +772,14 @@ class fr_tb_cdr_tests extends fr_tb_tests;
           0, 5
       ))
         0:
-        set_loop(1'b1, cdr_ctrl_word(
-                 1'b0, rng.range(0, 4), rng.range(1, 6), rng.range(0, 4), rng.range(1, 6)));
+        set_loop(1'b1, cdr_ctrl_word(1'b0, rng.range(0, 4), rng.range(1, 6)));
         1:
         write(FR_CDR_FD, {8'(cdr_fd_reset() >> 24), 8'(rng.range(0, SYMBOLS)), 16'(rng.next32())},
               4'hF, 0);
-        2: write(FR_CDR_LOCK, rng.range(0, 1023), 4'hF, 0);
+        2: write(FR_CDR_LOCK, {10'h0, 6'(rng.range(0, 40)), 6'h0, 10'(rng.range(0, 1023))}, 4'hF, 0);
         3, 4: begin
           set_loop(1'b0, cdr_ctrl_reset());
           set_manual_code(rng.range(0, 127));
-          if (rng.chance(50)) write(FR_CDR_ACQ, rng.range(0, 600), 4'hF, 0);
           cycles(3);
           read_live(1'b1, int'(track_code));
           set_loop(1'b1);
@@ -811,26 +808,6 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     drain();
     check_accounting(1'b1);
     pass(1000, 200);
-  endtask
-
-  // ==========================================================================
-  // Acquisition gear changed under the loop
-  // ==========================================================================
-  // A CDR_ACQ write while the loop runs moves the edge at which the gear
-  // ends, so the gains of the next update show when the write took effect
-  task test_cdr_acq_write();
-    start_lock_link();
-    write(FR_CDR_ACQ, 2000, 4'hF, 0);
-    set_loop(1'b1);
-    for (int round = 0; round < 24; round++) begin
-      cycles(rng.range(20, 200));
-      write(FR_CDR_ACQ, round % 2 == 0 ? 0 : rng.range(edge_count - takeover_edge + 50, 65535),
-            4'hF, 0);
-      read_live();
-    end
-    drain();
-    check_accounting(1'b1);
-    pass(2000);
   endtask
 
   // ==========================================================================
@@ -867,7 +844,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   // Random traffic around the loop
   // ==========================================================================
   // Takeovers, manual ramps across the window, gain and detector settings,
-  // snapshots and releases at random. CDR_ACQ and CDR_FD writes and datapath
+  // snapshots and releases at random. CDR_FD writes and datapath
   // resets are made in manual mode only, and CLOSE_WORDS stays at 2 or more,
   // because tb_close_words and tb_cdr_reset cover those cases.
   task test_random_cdr();
@@ -900,17 +877,17 @@ class fr_tb_cdr_tests extends fr_tb_tests;
           end
         end
         3:
-        set_loop(loop, cdr_ctrl_word(
-                 1'b0, rng.range(0, 4), rng.range(0, 6), rng.range(0, 4), rng.range(0, 6)));
+        set_loop(loop, cdr_ctrl_word(1'b0, rng.range(0, 4), rng.range(0, 6)));
         4: begin
           if (!loop) begin
             write(FR_CDR_FD, {
-                  4'h0, 4'(rng.range(2, 15)), 8'(rng.range(0, SYMBOLS)), 16'(rng.next32())}, 4'hF,
+                  3'h0, 1'(rng.range(0, 1)), 4'(rng.range(2, 15)), 8'(rng.range(0, SYMBOLS)),
+                  16'(rng.next32())}, 4'hF,
                   0);
           end
         end
         5: write(FR_CDR_LOCK, rng.range(0, 1023), 4'hF, 0);
-        6: if (!loop) write(FR_CDR_ACQ, rng.range(0, 400), 4'hF, 0);
+        6: if (!loop) write(FR_CDR_LOCK, {10'h0, 6'(rng.range(0, 40)), 16'(cdr_lock_reset())}, 4'hF, 0);
         7: begin
           if (!loop) begin
             set_dp_reset(1'b1, rng.chance(30));
@@ -1202,7 +1179,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
         model_set("noise_rms", 0);
       end
       "tb_cdr_reset":                                lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
-      "tb_cdr_registers", "tb_cdr_acq_write":        lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
+      "tb_cdr_registers":                            lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_close_words":                              lock_channel(-200, 1'b1);
       "tb_random_cdr": begin
         lock_channel(rng.range(-200, 200), 1'b1);
@@ -1232,7 +1209,6 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_cdr_registers":                            test_cdr_registers();
       "tb_random_cdr":                               test_random_cdr();
       "tb_close_words":                              test_close_words();
-      "tb_cdr_acq_write":                            test_cdr_acq_write();
       default:                                       super.run();
     endcase
   endtask

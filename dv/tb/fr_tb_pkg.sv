@@ -113,7 +113,6 @@ package fr_tb_pkg;
   localparam addr_t FR_CNT_SLIP_FWD     = 13'h09C;
   localparam addr_t FR_CNT_SLIP_BWD     = 13'h0A0;
   localparam addr_t FR_CNT_DROPPED      = 13'h0A4;
-  localparam addr_t FR_CDR_ACQ          = 13'h0B0;
   localparam addr_t FR_AFE_LATENCY      = 13'h0B4;
   localparam addr_t FR_CDR_PHASE        = 13'h0C0;
   localparam addr_t FR_CDR_FREQ         = 13'h0C4;
@@ -182,29 +181,30 @@ package fr_tb_pkg;
     return data_t'({8'(RX_LATENCY), 8'(MLSE_BLOCKS), 8'(GROUPS), 8'(SYMBOLS)});
   endfunction
 
-  // Loop gains by build size: KP = log2(S) - 3, KI = log2(S) - 2, and one less
-  // for the acquisition gear
+  // Loop gains by build size: KP = log2(S) - 3, KI = log2(S) - 2
   function automatic data_t cdr_ctrl_reset();
     int kp;
     int ki;
     kp = $clog2(SYMBOLS) - 3;
     ki = $clog2(SYMBOLS) - 2;
-    return data_t'({12'h0, 4'(ki - 1), 4'(kp - 1), 4'(ki), 4'(kp), 4'h0});
+    return data_t'({20'h0, 4'(ki), 4'(kp), 4'h0});
   endfunction
 
   // Vote settings by build size: words of 32 symbols and more open at
-  // 11 S/16 and close after 6 words, narrower words at 3 S/4 and 11 words
+  // 11 S/16, close after 6 words and step by 0x8000. Narrower words open at
+  // 3 S/4, close after 11 words, step by 0x1000, integrate open words only
+  // and vote from passages of 24 open words.
   function automatic data_t cdr_fd_reset();
     if (SYMBOLS >= 32) return data_t'({4'h0, 4'd6, 8'(11 * SYMBOLS / 16), 16'h8000});
-    return data_t'({4'h0, 4'd11, 8'(3 * SYMBOLS / 4), 16'h8000});
+    return data_t'({4'h1, 4'd11, 8'(3 * SYMBOLS / 4), 16'h1000});
   endfunction
 
   function automatic data_t cdr_lock_reset();
-    return SYMBOLS >= 32 ? 32'h0000_0200 : 32'h0000_0100;
+    return SYMBOLS >= 32 ? 32'h0000_0200 : 32'h0018_0100;
   endfunction
 
-  function automatic data_t cdr_ctrl_word(bit loop, int kp, int ki, int kp_acq, int ki_acq);
-    return data_t'({12'h0, 4'(ki_acq), 4'(kp_acq), 4'(ki), 4'(kp), 3'h0, loop});
+  function automatic data_t cdr_ctrl_word(bit loop, int kp, int ki);
+    return data_t'({20'h0, 4'(ki), 4'(kp), 3'h0, loop});
   endfunction
 
   function automatic void register_table(ref reg_row_t rows[$]);
@@ -229,10 +229,9 @@ package fr_tb_pkg;
     rows.push_back('{FR_MLSE, "MLSE", 32'h0000_0000, 32'h0000_00FF, 1'b0});
     rows.push_back('{FR_LEVEL, "LEVEL", LEVEL_RESET, 32'hFFFF_FFFF, 1'b0});
     rows.push_back('{FR_CDR_MANUAL, "CDR_MANUAL", 32'h0000_0000, 32'h0000_007F, 1'b0});
-    rows.push_back('{FR_CDR_CTRL, "CDR_CTRL", cdr_ctrl_reset(), 32'h000F_FFF1, 1'b0});
-    rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h0FFF_FFFF, 1'b0});
-    rows.push_back('{FR_CDR_LOCK, "CDR_LOCK", cdr_lock_reset(), 32'h0000_03FF, 1'b0});
-    rows.push_back('{FR_CDR_ACQ, "CDR_ACQ", 32'h0000_0000, 32'h0000_FFFF, 1'b0});
+    rows.push_back('{FR_CDR_CTRL, "CDR_CTRL", cdr_ctrl_reset(), 32'h0000_0FF1, 1'b0});
+    rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h1FFF_FFFF, 1'b0});
+    rows.push_back('{FR_CDR_LOCK, "CDR_LOCK", cdr_lock_reset(), 32'h003F_03FF, 1'b0});
     rows.push_back('{FR_AFE_LATENCY, "AFE_LATENCY", 32'h0000_0002, 32'h0000_000F, 1'b0});
     rows.push_back('{FR_CDR_PHASE, "CDR_PHASE", 32'h0, '0, 1'b1});
     rows.push_back('{FR_CDR_FREQ, "CDR_FREQ", 32'h0, '0, 1'b1});

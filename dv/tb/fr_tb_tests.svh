@@ -285,7 +285,8 @@ class fr_tb_tests extends fr_tb_env;
     end
     for (addr_t a = 13'h054; a < 13'h060; a += 4) if (!is_mapped(a)) write(a, '1, 4'hF, 1);
     for (addr_t a = 13'h074; a < 13'h080; a += 4) write(a, '1, 4'hF, 1);
-    for (addr_t a = 13'h0A8; a < 13'h0B0; a += 4) read_expect(a, 0, '1, 1);
+    for (addr_t a = 13'h0A8; a < 13'h0B4; a += 4) read_expect(a, 0, '1, 1);
+    write(13'h0B0, '1, 4'hF, 1);
     for (addr_t a = 13'h0B8; a < 13'h0C0; a += 4) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h0C8; a < 13'h100; a += 4) if (!is_mapped(a)) read_expect(a, 0, '1, 1);
     for (addr_t a = 13'h100; a < 13'h148; a += 4) begin

@@ -16,7 +16,7 @@ TB_LINE_CODES := tb_pam4 tb_pam4_gray tb_pam4_precode tb_pam4_gray_precode \
 # variant where a test has two)
 TB_CDR := tb_loop_latency tb_wrap_full_scale tb_boundary_park tb_boundary_park_jitter \
           tb_manual_steps tb_drift_loss tb_bubbles tb_cdr_reset tb_cdr_registers \
-          tb_cdr_acq_write tb_close_words tb_lock_plus tb_lock_minus \
+          tb_close_words tb_lock_plus tb_lock_minus \
           tb_slip_after_dp_reset tb_slip_after_rst_n tb_apply_equalizer
 
 # The same tests at the smallest and largest AFE latency (suffix _afeN)
@@ -36,6 +36,9 @@ TB_MODE := tb_mlse_ties tb_mlse_full_scale tb_mode_switch tb_mlse_bubbles tb_mls
 
 # Adaptation and histogram
 TB_ADAPT_CONVERGE := tb_adapt_pam4 tb_adapt_pam4_mlse tb_adapt_nrz tb_adapt_nrz_mlse
+
+# Lock from a mistuned set with every value adapting, each on eight seeds
+TB_ADAPT_LOCK := tb_adapt_lock_plus tb_adapt_lock_minus
 
 TB_ADAPT := tb_adapt_nrz_threshold tb_adapt_dp_reset tb_adapt_rst_n tb_adapt_disable \
             tb_adapt_apply tb_hist_hazard tb_hist_clear tb_hist_random tb_hist_eye
@@ -58,6 +61,7 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                $(foreach test,$(TB_MODE),$(test):1 $(test):2) \
                tb_mode_switch:3 tb_mode_switch:4 tb_mlse_ties:3 \
                $(foreach test,$(TB_ADAPT_CONVERGE),$(test):1 $(test):2) \
+               $(foreach test,$(TB_ADAPT_LOCK),$(foreach seed,$(TB_LOCK_SEEDS),$(test):$(seed))) \
                $(foreach test,$(TB_ADAPT),$(test):1 $(test):2) \
                tb_adapt_loop:1 tb_adapt_loop:2
 
