@@ -230,6 +230,14 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
     run_reading(ADAPT_WORDS_COARSE);
     write(FR_ADAPT_STEP, adapt_steps(3, 3, 3, 3, 4), 4'hF, 0);
     run_reading(ADAPT_WORDS_FINE);
+
+    // Slips since reset, before the clean-link check clears the counters
+    check_snapshot(counts);
+    $display("tb: slips during convergence: %0d forward, %0d backward", counts.slip_forward,
+             counts.slip_backward);
+    require(counts.slip_forward == 0 && counts.slip_backward == 0, $sformatf(
+            "%0d forward and %0d backward slips with no ppm offset", counts.slip_forward,
+            counts.slip_backward));
     check_clean_link(nrz, 400);
 
     // Frozen, then held to the known answer
@@ -259,12 +267,6 @@ class fr_tb_adapt_tests extends fr_tb_mode_tests;
       end
     end
     check_threshold_rule(live, nrz);
-    check_snapshot(counts);
-    $display("tb: slips during convergence: %0d forward, %0d backward", counts.slip_forward,
-             counts.slip_backward);
-    require(counts.slip_forward == 0 && counts.slip_backward == 0, $sformatf(
-            "%0d forward and %0d backward slips with no ppm offset", counts.slip_forward,
-            counts.slip_backward));
     drain();
     check_accounting(1'b0, lock_edge);
     pass(ADAPT_WORDS_COARSE + ADAPT_WORDS_FINE);
