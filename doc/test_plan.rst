@@ -379,9 +379,11 @@ live registers.
    * - Lock indicator, rotation vote, ``CLOSE_WORDS``
      - ``tb_close_words``, ``tb_cdr_registers``, ``tb_lock_plus``
      - Vote of +1, vote of -1, ``CDR_LOCKED`` rising
-   * - Acquisition gear
-     - ``tb_cdr_acq_write``, ``tb_random_cdr``
-     - Gear ending under the loop
+   * - Integral on open words (``KI_OPEN``), vote after ``VOTE_WORDS`` open
+       words, bring-up with every value adapting
+     - ``tb_adapt_lock_plus``, ``tb_adapt_lock_minus``, the four convergence
+       tests at the reset values, ``fr_target_lock``, ``fr_target_adapt``
+     - None
    * - Manual mode, takeover, takeover near the 127/0 boundary
      - ``tb_manual_steps``, ``tb_pi_code``, ``tb_random_cdr``
      - Takeover with the code within 2 of the boundary
