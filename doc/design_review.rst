@@ -126,8 +126,9 @@ whose test belongs to a function that is not in this release.
    * - 13
      - Lock from a random phase at 200 ppm needs pull-in through cycle slips
      - Medium
-     - Gains from the loop simulation and a rotation vote (section 2). The
-       acquisition gear is built but off by default
+     - Gains from the loop simulation and a rotation vote (section 2). An
+       acquisition gear was built and then removed, because it only slowed
+       acquisition
      - ``tb_lock_plus`` and ``tb_lock_minus`` at 128 symbols on 8 seeds, and
        ``fr_target_lock``
    * - 14
@@ -196,14 +197,12 @@ with a loop simulation of its own. The table below keeps its findings.
      - ``tb_manual_steps`` (seed 2, a slip raised before a release) and
        ``tb_cdr_reset``
    * - R6
-     - The edges at which ``CDR_FD``, ``CDR_LOCK``, ``CDR_ACQ`` and
-       ``AFE_LATENCY`` writes act were missing
+     - The edges at which ``CDR_FD``, ``CDR_LOCK`` and ``AFE_LATENCY``
+       writes act were missing
      - Low
-     - Each is given in the specification (``CDR_ACQ`` from the second
-       update, ``CDR_FD`` and ``CDR_LOCK`` from the next, ``AFE_LATENCY``
-       only in reset)
-     - ``tb_cdr_registers`` and ``tb_cdr_acq_write``, bit-exact against the
-       model
+     - Each is given in the specification (``CDR_FD`` and ``CDR_LOCK`` from
+       the next update, ``AFE_LATENCY`` only in reset)
+     - ``tb_cdr_registers``, bit-exact against the model
    * - R7
      - Lowering ``LOCK_WORDS`` while locked dropped the indicator
      - Low
@@ -223,9 +222,9 @@ with a loop simulation of its own. The table below keeps its findings.
    * - R10
      - ``CDR_ACQ`` written while tracking brings the acquisition gains back
      - Low
-     - ``CDR_ACQ`` should be written in manual mode, as the specification
-       says
-     - No test (a usage rule)
+     - The gear and ``CDR_ACQ`` were removed, and the address now answers
+       ``PSLVERR``
+     - ``tb_apb_errors`` (a read and a write at the freed address)
    * - R11
      - ``AFE_LATENCY`` above 2 exceeds the 12-clock budget
      - Low

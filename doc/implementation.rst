@@ -148,10 +148,9 @@ each was fixed in the RTL with no change of latency.
   the word in the FFE's second stage, and registered with the word. Stage 1
   also forms the compensated sample and the error for each of the four
   possible previous decisions, and stage 2 only selects.
-- ``fr_cdr`` (-63 ps) took the gear select into the three-input ``FREQ`` add,
-  which synthesis built as a ripple chain. The sum is now formed for each gear
-  as a carry-save step and a written-out prefix add, and the gear picks
-  between the two saturated results.
+- ``fr_cdr`` (-63 ps) took a gain select into the three-input ``FREQ`` add,
+  which synthesis built as a ripple chain. The sum is now a carry-save step
+  and a written-out prefix add ahead of the saturation.
 - The 48-bit PRBS bit counter of the register file (-28 ps) was built as a
   ripple chain. The counters now add the narrow increment to the low bits and
   increment the upper bits through a log-depth AND prefix.

@@ -455,8 +455,8 @@ Resets. ``rst_n`` clears every register of the loop. A datapath reset holds
 ``PHASE`` and clears ``FREQ``, the vote state and the detector history.
 
 The first pre-cursor FFE tap (tap ``p-1``) is not adapted while ``LOOP`` is 1,
-because the loop and that tap would chase the same zero crossing. The
-adaptation unit is not in this release.
+because the loop and that tap would chase the same zero crossing (section
+6.10).
 
 Loop design. The default gains follow from a loop simulation with 12 clocks of
 delay. At 128 symbols, ``KP`` = 4 and ``KI`` = 5 give a crossover of about
