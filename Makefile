@@ -373,6 +373,55 @@ synth:
 	cat $(SYNTH_DIR)/report.txt
 
 # ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Each mutant of the table is applied to its own copy of the RTL under
+# $(MUTANT_DIR)/N. Its bench is built there by mutant-build with the commands
+# above, on a copy of the unchanged build of that bench, and run.py gives each
+# C++ file that the fault left as it was its old time, so that make recompiles
+# only what the fault changed. For that the files are kept apart (no output
+# groups), and the DFG pass is off because it numbers its temporaries across
+# the whole model, so one changed line would rename them in the shared header
+# and every file would recompile. The C++ is compiled at MUTANT_OPT, because
+# a full build takes far longer than the short tests.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_DIR   := $(BUILD)/mutants
+MUTANT_OPT   := -O0
+MUTANT_RUN   := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
+                --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
+
+MUTANT_BUILD_dfe      = $(VERILATOR_DFE)
+MUTANT_BUILD_slip16   = $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16)
+MUTANT_BUILD_slip4    = $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4)
+MUTANT_BUILD_mlse16   = $(call VERILATOR_MLSE,16)
+MUTANT_BUILD_mlse128  = $(call VERILATOR_MLSE,128)
+MUTANT_BUILD_adapt16  = $(call VERILATOR_ADAPT,16)
+MUTANT_BUILD_adapt128 = $(call VERILATOR_ADAPT,128)
+MUTANT_BUILD_hist16   = $(call VERILATOR_HIST,16)
+MUTANT_BUILD_hist128  = $(call VERILATOR_HIST,128)
+MUTANT_BUILD_tb16     = $(call VERILATOR_TB,16)
+MUTANT_BUILD_tb128    = $(call VERILATOR_TB,128)
+
+.PHONY: mutants mutant-build mutant-draw
+
+mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
+	@$(MUTANT_RUN) $(if $(MUTANTS),--only $(MUTANTS))
+
+# Run inside a copy by dv/mutants/run.py. The full stage builds the unchanged
+# bench, and the verilate stage writes a mutant's C++ for run.py to compile.
+MUTANT_STAGE ?= full
+MUTANT_BENCH  = $(MUTANT_BUILD_$(BENCH)) --output-groups 0 -fno-dfg -CFLAGS $(MUTANT_OPT)
+
+mutant-build:
+	@if [ -z "$(MUTANT_BUILD_$(BENCH))" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
+	@mkdir -p $(BUILD)
+	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BENCH)),$(MUTANT_BENCH))
+
+# Lines drawn for the mutants, with the seed of the table
+mutant-draw:
+	@dv/mutants/draw.sh
+
+# ----------------------------------------------------------------------------
 # Housekeeping
 # ----------------------------------------------------------------------------
 clean:

@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py
+# Applies each mutant to a copy of the RTL and runs its test
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import filecmp
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+# ----------------------------------------------------------------------------
+# Benches
+# ----------------------------------------------------------------------------
+# A test is named by the label that make test records for it. Each bench is
+# built by the Makefile's mutant-build inside a copy, and its binary runs
+# there with the arguments that make test gives it.
+UNIT = re.compile(r"^unit/(dfe|slip16|slip4|mlse16|mlse128|adapt16|adapt128|hist16|hist128)"
+                  r"(?::(\d+))?$")
+TOP = re.compile(r"^tb(16|128)/(\w+):(\d+)$")
+PROOF = re.compile(r"^eqy/(\w+)$")
+
+UNIT_BINARY = {
+    "dfe": ("unit_dfe/Vtb_dfe", "PASS tb_dfe"),
+    "slip": ("unit_slip{size}/Vtb_slip", "PASS tb_slip"),
+    "mlse": ("unit_mlse{size}/Vtb_mlse", "PASS tb_mlse"),
+    "adapt": ("unit_adapt{size}/Vtb_adapt", "PASS tb_adapt"),
+    "hist": ("unit_hist{size}/Vtb_hist", "PASS tb_hist"),
+}
+
+# A kill needs a failed check in the log: a testbench verdict, or Verilator's
+# report of a failed assertion, $error or $fatal.
+FAILURE = re.compile(r"TEST FAILED|^FAIL tb_|%Error:|%Fatal:", re.MULTILINE)
+NOT_A_CHECK = re.compile(r"didn't converge|Segmentation fault|internal error", re.IGNORECASE)
+
+# Lines either side of the table's line number in which the old text is sought
+WINDOW = 3
+
+
+class Test:
+
+    def __init__(self, label):
+        self.label = label
+        match = PROOF.match(label)
+        if match:
+            self.bench = "eqy"
+            self.binary = ""
+            self.proof = os.path.join("dv", "mutants", "eqy", match.group(1) + ".eqy")
+            return
+        match = TOP.match(label)
+        if match:
+            size, name, seed = match.groups()
+            self.bench = f"tb{size}"
+            self.binary = f"tb{size}/Vtb"
+            self.arguments = [f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
+                              "+verilator+rand+reset+2"]
+            self.pass_line = f"TEST PASSED {name} {seed}"
+            return
+        match = UNIT.match(label)
+        if not match:
+            raise ValueError(f"unknown test label {label}")
+        self.bench, seed = match.groups()
+        family = re.sub(r"\d+$", "", self.bench)
+        binary, self.pass_line = UNIT_BINARY[family]
+        self.binary = binary.format(size=self.bench[len(family):])
+        if family == "dfe":
+            self.arguments = ["+verilator+seed+1", "+verilator+rand+reset+2"]
+        elif seed is None:
+            raise ValueError(f"{label}: a seed is needed")
+        else:
+            self.arguments = [f"+seed={seed}", f"+verilator+seed+{seed}",
+                              "+verilator+rand+reset+2"]
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+COLUMNS = [
+    "id", "pool", "file", "line", "test", "old text", "new text (planted fault)", "waiver"
+]
+
+
+class Mutant:
+
+    def __init__(self, fields):
+        self.number, self.pool, self.path, line, label, self.old, self.new, self.waiver = fields
+        self.line = int(line)
+        self.test = Test(label)
+        self.result = "not run"
+        self.detail = ""
+        self.seconds = 0.0
+        self.compiled = 0
+
+
+def read_table(path):
+    with open(path, encoding="utf-8") as table:
+        lines = [line.rstrip("\n") for line in table]
+    if lines[0].split("\t") != COLUMNS:
+        sys.exit(f"error: {path}: the header is not {', '.join(COLUMNS)}")
+    mutants = []
+    for number, text in enumerate(lines[1:], start=2):
+        fields = text.split("\t")
+        if len(fields) == len(COLUMNS) - 1:
+            fields.append("")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"error: {path} row {number}: {len(fields)} fields")
+        mutants.append(Mutant(fields))
+    return mutants
+
+
+# ----------------------------------------------------------------------------
+# Copy and fault
+# ----------------------------------------------------------------------------
+LINKED = ("Makefile", "dv", "include", "tools")
+
+
+def make_copy(root, folder):
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(folder, "rtl"))
+    for name in LINKED:
+        os.symlink(os.path.join(root, name), os.path.join(folder, name))
+
+
+def apply_fault(folder, mutant):
+    """Replaces the one line near the table's line number that holds the old text."""
+    if mutant.new == mutant.old:
+        raise RuntimeError("the new text equals the old text")
+    path = os.path.join(folder, mutant.path)
+    with open(path, encoding="utf-8") as source:
+        lines = source.read().split("\n")
+    low = max(0, mutant.line - 1 - WINDOW)
+    high = min(len(lines), mutant.line + WINDOW)
+    found = [index for index in range(low, high) if lines[index].strip() == mutant.old]
+    if len(found) != 1:
+        raise RuntimeError(f"the old text is found {len(found)} times within {WINDOW} lines of "
+                           f"{mutant.path}:{mutant.line}")
+    index = found[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + mutant.new
+    with open(path, "w", encoding="utf-8") as source:
+        source.write("\n".join(lines))
+    return index + 1
+
+
+# ----------------------------------------------------------------------------
+# Build and run
+# ----------------------------------------------------------------------------
+def call(command, log, timeout, folder=None):
+    """Runs a command into a log and returns its exit status, or None on a time-out."""
+    with open(log, "a", encoding="utf-8") as output:
+        try:
+            return subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                  timeout=timeout, check=False).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def verilate(folder, bench, stage, model_dir, log, timeout):
+    command = ["make", "--no-print-directory", "-C", folder, "mutant-build", f"BENCH={bench}",
+               f"MUTANT_STAGE={stage}", "BUILD=obj", f"MODEL_DIR={model_dir}", "JOBS=1"]
+    status = call(command, log, timeout)
+    if status is None:
+        return f"build time-out after {timeout} s, see {log}"
+    if status != 0:
+        return f"build failed, see {log}"
+    return None
+
+
+def build_base(root, directory, bench, model_dir, timeout):
+    """Builds a bench in full from the unchanged RTL."""
+    folder = os.path.join(directory, f"base_{bench}")
+    make_copy(root, folder)
+    log = os.path.join(folder, "build.log")
+    return folder, verilate(folder, bench, "full", model_dir, log, timeout)
+
+
+def build_mutant(folder, base_folder, mutant, model_dir, timeout):
+    """Builds the bench of a mutant on top of a copy of the unchanged build.
+
+    Verilator rewrites every output file, so each file whose text equals the
+    unchanged build's gets that build's time back, and make then recompiles
+    only the files that the fault changed.
+    """
+    objects = os.path.join(folder, "obj", os.path.dirname(mutant.test.binary))
+    reference = os.path.join(base_folder, "obj", os.path.dirname(mutant.test.binary))
+    shutil.copytree(reference, objects, symlinks=True)
+    os.remove(os.path.join(folder, "obj", mutant.test.binary))
+    log = os.path.join(folder, "build.log")
+    error = verilate(folder, mutant.test.bench, "verilate", model_dir, log, timeout)
+    if error:
+        return error
+
+    headers_changed = False
+    for path in glob.glob(os.path.join(objects, "*")):
+        name = os.path.basename(path)
+        original = os.path.join(reference, name)
+        if name.endswith((".o", ".a", ".d", ".gch")) or not os.path.isfile(original):
+            continue
+        if filecmp.cmp(path, original, shallow=False):
+            stat = os.stat(original)
+            os.utime(path, ns=(stat.st_atime_ns, stat.st_mtime_ns))
+        elif name.endswith(".h"):
+            headers_changed = True
+    if headers_changed:
+        for path in glob.glob(os.path.join(objects, "*.gch")):
+            os.remove(path)
+
+    makefiles = [path for path in glob.glob(os.path.join(objects, "V*.mk"))
+                 if not path.endswith("_classes.mk")]
+    if len(makefiles) != 1:
+        return f"no single makefile in {objects}"
+    status = call(["make", "-C", objects, "-f", os.path.basename(makefiles[0])], log, timeout)
+    if status is None:
+        return f"build time-out after {timeout} s, see {log}"
+    if status != 0:
+        return f"build failed, see {log}"
+    with open(log, encoding="utf-8", errors="replace") as output:
+        mutant.compiled = len(re.findall(r"^\S*c\+\+ .* -c ", output.read(), re.MULTILINE))
+    return None
+
+
+def run_test(folder, test, timeout):
+    """Returns pass, fail or the reason that the run is neither."""
+    log = os.path.join(folder, "test_" + re.sub(r"[/:]", "_", test.label) + ".log")
+    if os.path.exists(log):
+        os.remove(log)
+    binary = os.path.join(folder, "obj", test.binary)
+    status = call([binary] + test.arguments, log, timeout, folder)
+    if status is None:
+        return f"time-out after {timeout} s, see {log}"
+    with open(log, encoding="utf-8", errors="replace") as output:
+        text = output.read()
+    passed = any(line.startswith(test.pass_line) for line in text.split("\n"))
+    if status == 0 and passed:
+        return "pass"
+    if status != 0 and FAILURE.search(text) and not NOT_A_CHECK.search(text):
+        return "fail"
+    return f"exit {status} without a failed check, see {log}"
+
+
+def run_proof(root, folder, test, timeout):
+    """Proves the copy equal to the unchanged RTL, which the proof reads from gold/."""
+    os.symlink(os.path.join(root, "rtl"), os.path.join(folder, "gold"))
+    log = os.path.join(folder, "proof.log")
+    status = call(["eqy", "-f", "-j", "1", "-d", "proof", test.proof], log, timeout, folder)
+    if status is None:
+        return f"proof time-out after {timeout} s, see {log}"
+    with open(log, encoding="utf-8", errors="replace") as output:
+        proved = "DONE (PASS, rc=0)" in output.read()
+    if status == 0 and proved:
+        return "equivalent"
+    return f"not proved (exit {status}), see {log}"
+
+
+def run_base_test(folder, test, timeout):
+    verdict = run_test(folder, test, timeout)
+    return test.label, verdict
+
+
+def run_mutant(root, directory, base_folder, mutant, model_dir, arguments):
+    start = time.monotonic()
+    folder = os.path.join(directory, mutant.number)
+    try:
+        make_copy(root, folder)
+        line = apply_fault(folder, mutant)
+        if line != mutant.line:
+            mutant.detail = f"found at line {line}"
+        if mutant.test.bench == "eqy":
+            verdict = run_proof(root, folder, mutant.test, arguments.build_timeout)
+            mutant.result = verdict if verdict == "equivalent" else "error"
+            mutant.detail = "" if verdict == "equivalent" else verdict
+            mutant.seconds = time.monotonic() - start
+            return mutant
+        error = build_mutant(folder, base_folder, mutant, model_dir, arguments.build_timeout)
+        if error:
+            mutant.result = "error"
+            mutant.detail = error
+        else:
+            verdict = run_test(folder, mutant.test, arguments.run_timeout)
+            if verdict == "fail":
+                mutant.result = "killed"
+            elif verdict == "pass":
+                mutant.result = "survived"
+            else:
+                mutant.result = "error"
+                mutant.detail = verdict
+    except (OSError, RuntimeError) as problem:
+        mutant.result = "error"
+        mutant.detail = str(problem)
+    mutant.seconds = time.monotonic() - start
+    if mutant.result == "killed" and not arguments.keep:
+        shutil.rmtree(os.path.join(folder, "obj"), ignore_errors=True)
+    return mutant
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--model-dir", required=True)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--run-timeout", type=int, default=600)
+    parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    arguments = parser.parse_args()
+
+    root = os.getcwd()
+    directory = os.path.abspath(arguments.dir)
+    os.makedirs(directory, exist_ok=True)
+    mutants = read_table(arguments.table)
+    waivers = [mutant for mutant in mutants if mutant.waiver]
+    if len(waivers) > 2:
+        sys.exit(f"error: {len(waivers)} waivers in the table, at most two are allowed")
+    if arguments.only:
+        wanted = set(arguments.only.split(","))
+        mutants = [mutant for mutant in mutants if mutant.number in wanted]
+    if not mutants:
+        sys.exit("error: no mutants to run")
+
+    benches = {}
+    for mutant in mutants:
+        if mutant.test.bench == "eqy":
+            continue
+        benches.setdefault(mutant.test.bench, {}).setdefault(mutant.test.label, mutant.test)
+
+    # The unchanged build of each bench comes first, the top level ahead of
+    # the units because it takes longest. Its tests and mutants follow it.
+    start = time.monotonic()
+    base_results = {}
+    base_errors = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        pending = {}
+        for bench in sorted(benches, key=lambda name: not name.startswith("tb")):
+            job = pool.submit(build_base, root, directory, bench, arguments.model_dir,
+                              arguments.build_timeout)
+            pending[job] = ("build", bench)
+        for mutant in mutants:
+            if mutant.test.bench == "eqy":
+                job = pool.submit(run_mutant, root, directory, None, mutant,
+                                  arguments.model_dir, arguments)
+                pending[job] = ("mutant", "eqy")
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                kind, bench = pending.pop(job)
+                if kind == "build":
+                    folder, error = job.result()
+                    if error:
+                        base_errors[bench] = error
+                        print(f"  unchanged {bench:35} {error}", flush=True)
+                        continue
+                    for test in benches[bench].values():
+                        follow = pool.submit(run_base_test, folder, test, arguments.run_timeout)
+                        pending[follow] = ("base test", bench)
+                    for mutant in mutants:
+                        if mutant.test.bench == bench:
+                            follow = pool.submit(run_mutant, root, directory, folder, mutant,
+                                                 arguments.model_dir, arguments)
+                            pending[follow] = ("mutant", bench)
+                elif kind == "base test":
+                    label, verdict = job.result()
+                    base_results[label] = verdict
+                    print(f"  unchanged {label:35} {verdict}", flush=True)
+                else:
+                    mutant = job.result()
+                    print(f"  mutant {mutant.number:>3} {mutant.test.label:38} "
+                          f"{mutant.result:9} {mutant.seconds:5.0f} s  "
+                          f"{mutant.compiled:2} files compiled  {mutant.detail}", flush=True)
+    elapsed = time.monotonic() - start
+
+    # Verdict
+    killed = 0
+    proved = 0
+    waived = 0
+    failures = 0
+    results = os.path.join(directory, "results.tsv")
+    with open(results, "w", encoding="utf-8") as output:
+        output.write("id\tfile\tline\ttest\tresult\tseconds\tdetail\n")
+        for mutant in sorted(mutants, key=lambda item: int(item.number)):
+            verdict = mutant.result
+            base = base_results.get(mutant.test.label, base_errors.get(mutant.test.bench))
+            if mutant.test.bench != "eqy" and base != "pass":
+                verdict = "invalid"
+                mutant.detail = f"the test on the unchanged RTL: {base}"
+            if verdict == "killed":
+                killed += 1
+            elif verdict == "equivalent":
+                proved += 1
+            elif verdict == "survived" and mutant.waiver:
+                verdict = "waived"
+                waived += 1
+            else:
+                failures += 1
+                print(f"FAILED: mutant {mutant.number} {mutant.path}:{mutant.line} "
+                      f"{mutant.test.label} {verdict} {mutant.detail}")
+            output.write(f"{mutant.number}\t{mutant.path}\t{mutant.line}\t{mutant.test.label}\t"
+                         f"{verdict}\t{mutant.seconds:.0f}\t{mutant.detail}\n")
+    tally = {}
+    for mutant in mutants:
+        if mutant.result == "killed":
+            tally[mutant.test.label] = tally.get(mutant.test.label, 0) + 1
+    for label in sorted(tally):
+        print(f"  {label:38} {tally[label]:2} killed")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} waived, "
+          f"{failures} failed, "
+          f"{elapsed:.0f} s with {arguments.jobs} jobs")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
