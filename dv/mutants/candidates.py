@@ -76,20 +76,22 @@ def scan(path):
     with open(path, encoding="utf-8") as source:
         lines = source.read().split("\n")
 
-    assertions = False
+    assertions = 0
     case_items = []
     reset_indent = None
     for number, line in enumerate(lines, start=1):
         text = line.strip()
         indent = len(line) - len(line.lstrip())
 
-        # Assertion sections
-        if text.startswith("`ifndef SYNTHESIS"):
-            assertions = True
+        # Assertion sections, with any conditional blocks inside them
+        if not assertions and text.startswith("`ifndef SYNTHESIS"):
+            assertions = 1
             continue
         if assertions:
-            if text.startswith("`endif"):
-                assertions = False
+            if text.startswith(("`ifdef", "`ifndef")):
+                assertions += 1
+            elif text.startswith("`endif"):
+                assertions -= 1
             continue
         if not text or text.startswith("//") or text.startswith("/*") or text.startswith("*"):
             continue
