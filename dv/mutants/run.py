@@ -163,9 +163,9 @@ def call(command, log, timeout, folder=None):
             return None
 
 
-def verilate(folder, bench, stage, model_dir, log, timeout):
+def verilate(folder, bench, stage, model_dir, log, timeout, threads=1):
     command = ["make", "--no-print-directory", "-C", folder, "mutant-build", f"BENCH={bench}",
-               f"MUTANT_STAGE={stage}", "BUILD=obj", f"MODEL_DIR={model_dir}", "JOBS=1"]
+               f"MUTANT_STAGE={stage}", "BUILD=obj", f"MODEL_DIR={model_dir}", f"JOBS={threads}"]
     status = call(command, log, timeout)
     if status is None:
         return f"build time-out after {timeout} s, see {log}"
@@ -174,12 +174,12 @@ def verilate(folder, bench, stage, model_dir, log, timeout):
     return None
 
 
-def build_base(root, directory, bench, model_dir, timeout):
+def build_base(root, directory, bench, model_dir, timeout, threads):
     """Builds a bench in full from the unchanged RTL."""
     folder = os.path.join(directory, f"base_{bench}")
     make_copy(root, folder)
     log = os.path.join(folder, "build.log")
-    return folder, verilate(folder, bench, "full", model_dir, log, timeout)
+    return folder, verilate(folder, bench, "full", model_dir, log, timeout, threads)
 
 
 def build_mutant(folder, base_folder, mutant, model_dir, timeout):
@@ -337,14 +337,18 @@ def main():
 
     # The unchanged build of each bench comes first, the top level ahead of
     # the units because it takes longest. Its tests and mutants follow it.
+    # Every mutant of the top level waits for its build, so that build also
+    # takes the job slots that the other unchanged builds leave free.
+    spare = max(1, arguments.jobs - len(benches) + 1)
     start = time.monotonic()
     base_results = {}
     base_errors = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         pending = {}
         for bench in sorted(benches, key=lambda name: not name.startswith("tb")):
+            threads = spare if bench.startswith("tb") else 1
             job = pool.submit(build_base, root, directory, bench, arguments.model_dir,
-                              arguments.build_timeout)
+                              arguments.build_timeout, threads)
             pending[job] = ("build", bench)
         for mutant in mutants:
             if mutant.test.bench == "eqy":
