@@ -362,7 +362,7 @@ changes only the reset value of a flop whose reset value is never read.
 
 Neither is proved equivalent. An eqy proof of mutant 1, with ``async2sync``
 in both designs and the ``sby`` strategy, had proved 272 of the 629
-partitions of ``fr_adapt`` after 15 minutes and was stopped. Note that eqy's
+partitions of ``fr_adapt`` after about 13 minutes and was stopped. Note that eqy's
 ``sat`` strategy reported a changed reset value of a flop in
 ``fr_cdr_tracker`` as equivalent, with and without ``async2sync``, where the
 ``sby`` strategy found the two unequal, so a proof of a reset-value mutant
