@@ -240,7 +240,7 @@ the RTL, with the test that kills it and the result of the last run.
      - datapath
      - ``fr_cdr_loop.sv:231``
      - ``assign freq_signed = $signed(freq);``
-     - ``assign freq_signed = (freq) >>> 1;``
+     - ``assign freq_signed = $signed(freq) >>> 1;``
      - ``tb16/tb_random_cdr:1``
      - killed
    * - 17
