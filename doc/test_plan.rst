@@ -26,11 +26,12 @@ of its own, it is computed in the testbench from the formulas of the
 specification, so that a reading shared by the model and the design is also
 caught.
 
-The hardest units have testbenches of their own in ``dv/unit/``, and two
-properties are proved at 4 symbols in ``dv/formal/``. The C-only targets of
+The hardest units have testbenches of their own in ``dv/unit/``, and five
+properties are proved at small sizes in ``dv/formal/``. The C-only targets of
 the model measure the figures of the requirements. Every top-level test runs
 with assertions on and from random initial state
-(``+verilator+rand+reset+2``).
+(``+verilator+rand+reset+2``). Planted faults in a copy of the RTL measure
+whether the tests catch real faults.
 
 The make targets below run the plan.
 
@@ -43,19 +44,29 @@ The make targets below run the plan.
    * - ``make test``
      - Unit testbenches, model targets, the top-level tests of
        ``dv/tb/tests.mk`` at 16 symbols (``TB_TESTS_16``) and 128 symbols
-       (``TB_TESTS_128``) in Verilator, and ``TB_TESTS_SIM`` in the simulator
+       (``TB_TESTS_128``) in Verilator, then ``TB_TESTS_SIM`` and the DFE,
+       slip stage (16 and 4 symbols), MLSE, adaptation and histogram unit
+       testbenches at 16 symbols in the simulator
    * - ``make formal``
-     - ``dv/formal/dfe/dfe_resolver.sby`` and ``dv/formal/slip/slip.sby``
+     - Every task of every ``dv/formal/*/*.sby`` file (section 6)
    * - ``make coverage``
-     - Line and branch coverage of the RTL and the cover points of sections 3
-       to 6, bound to the RTL from ``dv/cover/``
+     - Line and branch coverage of the RTL and the hit count of every cover
+       point of sections 3 and 4, from the runs of ``make test`` (section 7)
+   * - ``make mutants``
+     - The 30 planted one-line faults of ``dv/mutants/mutants.tsv``, each
+       against its quickest test (section 8)
 
 A test is named in the tables as ``name`` and runs on the seeds that
-``dv/tb/tests.mk`` lists for it. The cover point column gives the name of the
-SVA cover in ``dv/cover/`` where one is bound, and otherwise describes the
-event that a cover must reach. The unit testbenches are named by their
-folder (``unit/dfe``, ``unit/slip``, ``unit/mlse``, ``unit/adapt``,
-``unit/hist``) and the model targets by their program (``fr_target_ser``).
+``dv/tb/tests.mk`` lists for it. The cover point column gives the SVA covers
+of ``dv/cover/`` that show the row's events, and says None where no cover
+shows them. A name ending in ``B``, ``T``, ``IJ``, ``S`` or ``STAGE`` stands
+for the family of covers that ``dv/cover/README.rst`` lists. The unit
+testbenches are named by their folder (``unit/dfe``, ``unit/slip``,
+``unit/mlse``, ``unit/adapt``, ``unit/hist``, ``unit/counters``), the proofs
+by their ``.sby`` file and the model targets by their program
+(``fr_target_ser``). The slip stage unit testbench runs at 4, 16 and 128
+symbols, the MLSE, adaptation and histogram unit testbenches at 16 and 128,
+and the DFE and counters unit testbenches at 16.
 
 2 Checks common to every top-level test
 =======================================
@@ -108,34 +119,41 @@ slip stage of sections 4 and 6.2.
        and AGC from 0 to 255, offsets from -128 to 127, ADC codes -32 and 31
      - ``tb_trim_extremes`` (expected bins from the formula), ``tb_apply``,
        ``tb_rst_n``, ``tb_random`` (wild settings), ``tb_random_reset``
-     - Trimmed sample saturated high, saturated low, rounded from an exact
-       half
+     - None
    * - Interleave order, every group in every slot
      - ``tb_order_align`` (identity, reverse, rotation and random orders with
        distinct group values), ``tb_random`` (orders other than the AFE's),
        ``unit/slip``
-     - Each value of each ``ORDER`` field in use
+     - None
    * - Alignment, every ``ALIGN`` value, taken at release
      - ``tb_order_align`` (every value at 16 symbols, 16 values at 128),
-       ``tb_dp_reset``, ``tb_rst_n``, ``unit/slip``
-     - ``ALIGN`` of 0 and of ``SYMBOLS - 1`` at a release
+       ``tb_dp_reset``, ``tb_rst_n``, ``unit/slip``,
+       ``dv/formal/ingress/ingress.sby``
+     - None
    * - Forward slip, fill above 0 and at 0 (bubble), backward slip
      - ``tb_slip_static`` (manual ramps of two to four UI each way on
        constant samples, every output word, bin and slip counter from the
-       aligned stream of the specification), ``tb_bubbles``, ``tb_manual_steps``, ``tb_wrap_full_scale``,
+       aligned stream of the specification), ``tb_bubbles``,
+       ``tb_manual_steps``, ``tb_wrap_full_scale``,
        ``tb_slip_after_dp_reset``, ``tb_slip_after_rst_n``,
-       ``tb_mlse_bubbles``, ``unit/slip``, ``dv/formal/slip/slip.sby``
-     - Forward slip with fill 0, forward slip with fill above 0, backward
-       slip, slip on the first word after release suppressed
+       ``tb_mlse_bubbles``, ``unit/slip``, ``dv/formal/slip/slip.sby``,
+       ``dv/formal/ingress/ingress.sby``
+     - ``c_slip_drop``, ``c_slip_backward_word_edge``,
+       ``c_slip_forward_full_scale``, ``c_slip_backward_full_scale``,
+       ``c_slip_block_0`` to ``c_slip_block_7``
    * - Slip window, steps of exactly 64 codes, dither on 127/0
      - ``tb_step_half_ui``, ``tb_boundary_park``, ``tb_boundary_park_jitter``,
        ``tb_pi_code``
-     - Unwrapped phase at -64 and at 191
+     - None
    * - ``AFE_LATENCY`` from 1 to 8
      - ``tb_loop_latency_afe1`` and ``_afe8``, ``tb_wrap_full_scale_afeN``,
        ``tb_lock_plus_afeN``, ``tb_lock_minus_afeN``,
        ``tb_slip_after_dp_reset_afeN``, ``tb_slip_after_rst_n_afeN``
-     - Slip applied at latency 1 and at latency 8
+     - None
+
+Blocks 1 to 7 of ``c_slip_block_B`` exist only at 128 symbols, where the word
+holds eight MLSE blocks, so ``unit/slip`` at that size is the merged build
+that reaches them.
 
 3.2 FFE
 -------
@@ -152,20 +170,20 @@ The rows below cover section 6.3.
    * - Every cursor 0 to 7, the main tap on ``a[S*n + i - 7]``
      - ``tb_ffe_cursor_shift`` (every cursor with expected words from the
        formula), ``tb_trim_extremes``, ``tb_apply_equalizer``, ``tb_apply``
-     - Each cursor value in use
+     - None
    * - Every shift 0 to 15, round half up
      - ``tb_ffe_cursor_shift`` (every shift), ``tb_ffe_saturation``
-     - Each shift value in use, output rounded from an exact half
+     - None
    * - Saturation to 127 and to -128, ``CNT_FFE_SAT``
      - ``tb_ffe_cursor_shift`` (exact count in every snapshot window, both
        sides required), ``tb_ffe_saturation``, ``tb_wrap_full_scale``,
-       ``tb_mlse_full_scale``
-     - Output saturated high, saturated low, a word with every output
-       saturated
+       ``tb_mlse_full_scale``, ``tb_mlse_spread``
+     - ``c_ffe_saturate_high``, ``c_ffe_saturate_low``,
+       ``c_ffe_saturate_both``
    * - History across words, zero history after release
      - ``tb_order_align``, ``tb_ffe_cursor_shift`` (words from aligned word 0
        on), ``tb_dp_reset``
-     - First aligned word after release
+     - None
 
 3.3 DFE
 -------
@@ -184,13 +202,14 @@ The rows below cover section 6.4.
      - ``dv/formal/dfe/dfe_resolver.sby``, ``unit/dfe``,
        ``tb_ffe_cursor_shift`` (serial recurrence in the testbench with any
        ``h1``), ``tb_loss_channel``, ``tb_lock_plus``
-     - Each of the four carried decisions at slot 0
+     - None
    * - Unordered thresholds, ``h1`` of -128 and 127, NRZ slicer on ``t1``
      - ``unit/dfe``, ``tb_ffe_cursor_shift``, ``tb_random``
-     - Thresholds out of order in use, NRZ word
+     - None for the thresholds and ``h1``. ``c_mode_nrz`` and
+       ``c_mode_slicer`` show NRZ and slicer words
    * - ``z`` beyond 8 bits into the histogram as ``sat8(z)``
      - ``tb_ffe_cursor_shift``, ``tb_hist_random``
-     - ``z`` above 127 and below -128
+     - None
 
 3.4 MLSE
 --------
@@ -207,17 +226,23 @@ The rows below cover section 6.8.
    * - Branch metrics, modulo path metrics, sliding blocks with warm-up and
        look-ahead
      - ``unit/mlse``, ``tb_mlse_pam4``, ``tb_mlse_nrz`` and the other line
-       codes, ``tb_mlse_apply``, ``fr_target_mlse``
-     - Each block position of the word
+       codes, ``tb_mlse_apply``, ``tb_mlse_bubbles``, ``tb_mlse_drift``,
+       ``fr_target_mlse``
+     - ``c_mlse_bubble``
    * - Ties to the lowest state, best final state ties
      - ``tb_mlse_ties`` (reference in the testbench), ``unit/mlse``
-     - Tie in a compare, tie in the final state
-   * - Spread bound of 12288 asserted at every step
-     - ``tb_mlse_full_scale`` (``a`` at -128 and 127), ``unit/mlse``
-     - Spread above 8192
+     - ``c_acs_tie_T_IJ``, ``c_acs_tie_step_00`` to ``c_acs_tie_step_43``,
+       ``c_final_tie_B_IJ``
+   * - Spread bound of 12288, asserted in ``fr_mlse_block`` at every step
+     - ``tb_mlse_spread`` (the reference spread must reach 8395 and stay
+       within 12288), ``tb_mlse_full_scale`` (``a`` at -128 and 127),
+       ``unit/mlse``
+     - None. The spread is a requirement of ``tb_mlse_spread``, not a cover
    * - Per-observation ``a`` and line code across word boundaries
-     - ``tb_mlse_apply``, ``tb_mode_switch``, ``unit/mlse``
-     - Block whose warm-up reads a word of the other line code
+     - ``tb_mlse_apply``, ``tb_mode_switch``, ``tb_mlse_spread`` (``a``
+       changed every few words), ``unit/mlse``
+     - ``c_switch_to_nrz``, ``c_switch_to_pam4`` for the line code. None for
+       a block whose warm-up reads a word of the other line code or ``a``
 
 3.5 Detector delay, select and decode
 -------------------------------------
@@ -233,22 +258,25 @@ The rows below cover sections 6.5, 6.7 and 6.9.
      - Cover points
    * - 52 aligned words of delay in both detector modes, no bubble in the
        delay
-     - ``tb_dp_reset`` (first valid word at release + 61), ``tb_mode_switch``,
-       ``tb_mlse_bubbles``
-     - Bubble while the delay is full
+     - ``dv/formal/delay/delay.sby``, ``tb_dp_reset`` (first valid word at
+       release + 61), ``tb_mode_switch``, ``tb_mlse_bubbles``
+     - None in simulation. The cover task of ``delay.sby`` reaches a word
+       leaving after a bubble and after a reset
    * - Detector select by the word's own ``MODE.MLSE``
      - ``tb_mode_switch``, ``tb_mlse_apply``
-     - Switch from DFE to MLSE and back on adjacent words
+     - ``c_switch_to_mlse``, ``c_switch_to_slicer``
    * - Precode and Gray decode, PAM4 and NRZ, carried decision
      - ``tb_pam4``, ``tb_pam4_gray``, ``tb_pam4_precode``,
        ``tb_pam4_gray_precode``, ``tb_nrz``, ``tb_nrz_precode``, the
        ``tb_mlse_`` line codes, ``tb_ffe_cursor_shift`` and
        ``tb_order_align`` (decode in the testbench)
-     - Each of the four mode combinations in PAM4 and two in NRZ
+     - ``c_mode_pam4``, ``c_mode_nrz``, ``c_mode_gray_on``,
+       ``c_mode_gray_off``, ``c_mode_precode_on``, ``c_mode_precode_off``.
+       None for each combination of the settings
    * - Serial bit order of ``rx_data``, ``b1`` of 0 in NRZ
      - ``tb_rx_bit_order`` (the PRBS31 recurrence on ``rx_data`` in the order
        of section 6.5, every line code), ``tb_ffe_cursor_shift``
-     - NRZ word on ``rx_data``
+     - ``c_mode_nrz``
 
 3.6 PRBS checker and counters
 -----------------------------
@@ -267,27 +295,31 @@ The rows below cover section 7.
      - ``tb_prbs_reference`` (a serial checker in the testbench against every
        snapshot and ``STATUS`` read, every line code), ``tb_prbs_status``,
        ``tb_prbs_bad_words`` (seeding words per reseed), ``tb_mode_switch``
-     - Lock reached in PAM4, lock reached after two NRZ words
+     - None
    * - Reseed after ``BAD_WORDS`` bad words in a row, ``BAD_WORDS`` of 0 and
        255, ``WORD_ERRORS`` above the word
      - ``tb_prbs_bad_words`` (locked words against reseeds for 1, 2, 3, 4, 5,
        8 and 255), ``tb_prbs_reference`` (sporadic errors, ``BAD_WORDS`` 0 to
        4, ``WORD_ERRORS`` 1 to 8), ``tb_prbs``
-     - Reseed counted, bad word followed by a good word
-   * - ``RESEED`` command and ``STATUS.PRBS_LOCKED`` timing
-     - ``tb_prbs_reference``, ``tb_prbs_status``, ``tb_prbs``
-     - Reseed landing on the edge of a word
+     - None
+   * - ``RESEED`` command and ``STATUS.PRBS_LOCKED`` timing, a reseed that
+       lands before the first word after a release
+     - ``tb_prbs_reference``, ``tb_prbs_status``, ``tb_prbs``,
+       ``tb_prbs_reseed_idle``
+     - None
    * - Snapshot of every counter at one edge, clear, both in one write
      - ``tb_counters``, ``tb_ffe_cursor_shift``, ``tb_prbs_reference``,
-       ``tb_drift_loss``, ``tb_prbs_bad_words``
-     - Snapshot and clear in one write
+       ``tb_drift_loss``, ``tb_prbs_bad_words``, ``unit/counters``
+     - None
    * - Counter saturation
-     - None. Every counter needs at least 2^32 counts, which no simulation
-       reaches
-     - Not coverable
+     - ``unit/counters`` (every counter at a width two or four bits above
+       its increment, against a reference, failing when no counter
+       saturated). At the shipped widths every counter needs at least 2^32
+       counts, which no top-level simulation reaches
+     - None
    * - Counts of the words in flight dropped by a datapath reset
      - ``tb_counters``, ``tb_dp_reset``, ``tb_random_reset``
-     - Datapath reset with a word between ``r`` and ``r + 4``
+     - None
 
 3.7 Registers and APB
 ---------------------
@@ -303,34 +335,40 @@ The rows below cover sections 3, 6.1 and 8.
      - Cover points
    * - Reset value of every register, every writable bit, reserved bits
      - ``tb_registers``, ``tb_rst_n``
-     - Read of each mapped register
+     - None
    * - Byte strobes, all 16 values on every register, with the merged value
        deciding a refusal
      - ``tb_reg_strobes`` (expected values from the register table),
        ``tb_registers``, ``tb_apply``
-     - Write with each strobe value
+     - None
    * - ``pslverr`` for unmapped addresses, read-only registers, ``ORDER``,
        ``ALIGN`` and ``AFE_LATENCY`` values, with no effect
-     - ``tb_apb_errors``, ``tb_reg_strobes``
-     - Each refusal cause
+     - ``tb_apb_errors`` (the address of the removed acquisition register
+       included), ``tb_reg_strobes``
+     - ``c_apb_unmapped``, ``c_apb_read_only``, ``c_apb_hist_write``,
+       ``c_apb_order_repeat``, ``c_apb_align_range``,
+       ``c_apb_afe_latency_zero``, ``c_apb_afe_latency_high``
    * - Command bits under their strobe, reading 0
      - ``tb_apb_errors``, ``tb_reg_strobes``, ``tb_counters``
-     - Command written with its strobe low
+     - None
    * - ``paddr[1:0]`` and ``pprot`` ignored, random bus between transfers
      - Every top-level test
-     - Transfer with ``paddr[1:0]`` not 0
+     - None
    * - Shadow and ``APPLY`` on one word boundary, ``APPLY`` in reset,
        ``APPLY`` with ``DP_RESET``, written registers only
      - ``tb_apply_static`` (every word decoded with its own set, held samples
        with the trim and order of their own ADC word, back-to-back
-       ``APPLY``), ``tb_apply``, ``tb_registers``, ``tb_reg_strobes`` (partial strobes
-       then ``APPLY`` to the ``LIVE_`` registers), ``tb_mlse_apply``,
-       ``tb_apply_equalizer``, ``tb_adapt_apply``
-     - ``APPLY`` landing on the edge of a word, ``APPLY`` with ``DP_RESET``
+       ``APPLY``), ``tb_apply``, ``tb_registers``, ``tb_reg_strobes``
+       (partial strobes then ``APPLY`` to the ``LIVE_`` registers),
+       ``tb_mlse_apply``, ``tb_apply_equalizer``, ``tb_adapt_apply``
+     - None
    * - Histogram reads with one wait state, refusals while ``RUN`` or
        ``BUSY``
      - ``tb_apb_errors``, ``tb_hist_clear``, ``tb_hist_random``
-     - Served histogram read, refused histogram read
+     - ``c_apb_hist_read_run``, ``c_apb_hist_read_busy``
+
+At eight groups every ``ORDER`` field names a group, so a repeated field is
+the only ``ORDER`` refusal and ``c_apb_order_repeat`` covers it.
 
 3.8 Resets
 ----------
@@ -348,19 +386,21 @@ The rows below cover section 3.
        through the reset
      - ``tb_rst_n``, ``tb_random_reset``, ``tb_slip_after_rst_n``,
        ``tb_adapt_rst_n``
-     - ``rst_n`` with a transfer in its access phase
+     - None
    * - ``DP_RESET`` set and cleared, ``DP_IN_RESET`` at ``E+2`` and
        ``E+3``, state kept and cleared as section 3 lists
      - ``tb_dp_reset``, ``tb_counters``, ``tb_cdr_reset``,
        ``tb_slip_after_dp_reset``, ``tb_adapt_dp_reset``
-     - Set and clear on adjacent transfers
+     - ``c_adapt_dp_reset_landing`` for the adaptation. None for the other
+       units
 
 3.9 Clock recovery
 ------------------
 
 The rows below cover section 6.6. The tests use the model's clock recovery,
 which is compared with the design at every edge through ``pi_code`` and the
-live registers.
+live registers. The loop has a single set of gains, and the acquisition
+register of earlier releases and its test are gone.
 
 .. list-table:: Clock recovery
    :header-rows: 1
@@ -372,24 +412,34 @@ live registers.
    * - Detector, loop filter, ``FREQ`` saturation, gains
      - ``tb_lock_plus``, ``tb_lock_minus``, ``tb_cdr_registers``,
        ``tb_random_cdr``, ``fr_target_lock``
-     - ``FREQ`` at either limit
+     - None
    * - Loop latency of 11 and 12 clocks
      - ``tb_loop_latency`` and its ``_afe1`` and ``_afe8`` variants
      - None
    * - Lock indicator, rotation vote, ``CLOSE_WORDS``
      - ``tb_close_words``, ``tb_cdr_registers``, ``tb_lock_plus``
-     - Vote of +1, vote of -1, ``CDR_LOCKED`` rising
-   * - Integral on open words (``KI_OPEN``), vote after ``VOTE_WORDS`` open
-       words, bring-up with every value adapting
-     - ``tb_adapt_lock_plus``, ``tb_adapt_lock_minus``, the four convergence
-       tests at the reset values, ``fr_target_lock``, ``fr_target_adapt``
+     - None
+   * - Integral on open words only (``CDR_FD.KI_OPEN``), vote after
+       ``CDR_LOCK.VOTE_WORDS`` open words, both at their reset values for
+       each size
+     - ``tb_adapt_lock_plus`` and ``tb_adapt_lock_minus`` (lock at +200 and
+       -200 ppm from a random phase with every value adapting from a
+       mistuned set, 8 seeds each), ``tb_adapt_pam4``,
+       ``tb_adapt_pam4_mlse``, ``tb_adapt_nrz``, ``tb_adapt_nrz_mlse`` (at
+       the reset values of the clock recovery, no slip allowed),
+       ``tb_registers``, ``fr_target_lock``, ``fr_target_adapt``
      - None
    * - Manual mode, takeover, takeover near the 127/0 boundary
      - ``tb_manual_steps``, ``tb_pi_code``, ``tb_random_cdr``
-     - Takeover with the code within 2 of the boundary
+     - None
    * - Datapath reset and ``rst_n`` while tracking
      - ``tb_cdr_reset``, ``tb_slip_after_dp_reset``, ``tb_slip_after_rst_n``
-     - Datapath reset with the loop closed
+     - None
+
+The mistuned bring-up tests run at 16 symbols. At 128 symbols only
+``tb_adapt_pam4_mlse`` on seed 3 runs, and it is a known failure in
+``TB_KNOWN_FAIL`` (7 backward slips at the reset values of the clock
+recovery).
 
 3.10 Adaptation and eye histogram
 ---------------------------------
@@ -407,20 +457,32 @@ The rows below cover sections 6.10 and 6.11.
        thresholds, freeze of the cursor and of tap ``p-1``
      - ``unit/adapt``, ``tb_adapt_pam4``, ``tb_adapt_pam4_mlse``,
        ``tb_adapt_nrz``, ``tb_adapt_nrz_mlse``, ``tb_adapt_nrz_threshold``,
-       ``tb_adapt_loop``, ``fr_target_adapt``
-     - Each enable in use, an accumulator at its limit
+       ``tb_adapt_loop``, ``tb_adapt_lock_plus``, ``tb_adapt_lock_minus``,
+       ``fr_target_adapt``
+     - None
    * - Enable and disable at every stage of an update, ``APPLY`` with
        adapted fields
      - ``tb_adapt_disable``, ``tb_adapt_apply``, ``unit/adapt``
-     - Enable written at the edge of an update
+     - None
+   * - Reset at every stage of an update
+     - ``tb_adapt_rst_n``, ``tb_adapt_dp_reset``, ``unit/adapt``
+     - ``c_adapt_rst_n_STAGE``, ``c_adapt_dp_reset_STAGE``,
+       ``c_adapt_dp_reset_landing``
    * - Bins, read-modify-write bypass, clear, ``BUSY``, freeze
-     - ``unit/hist``, ``tb_hist_hazard``, ``tb_hist_clear``,
-       ``tb_hist_random``, ``tb_hist_eye``, ``tb_trim_extremes``,
-       ``tb_order_align``, ``tb_ffe_cursor_shift``
-     - Back-to-back samples on one RAM word, clear with a sample in flight
+     - ``unit/hist``, ``dv/formal/hist/hist.sby``, ``tb_hist_hazard``,
+       ``tb_hist_clear``, ``tb_hist_random``, ``tb_hist_eye``,
+       ``tb_trim_extremes``, ``tb_order_align``, ``tb_ffe_cursor_shift``
+     - ``c_hist_same_bin``, ``c_hist_same_word_other_bin``,
+       ``c_hist_word_between``, ``c_hist_clear_in_flight``,
+       ``c_hist_clear_with_run``
    * - Bin saturation at 2^32 - 1
-     - ``unit/hist`` (counts preloaded near the limit)
-     - Bin saturated
+     - ``unit/hist`` (counts preloaded near the limit),
+       ``dv/formal/hist/hist.sby``
+     - ``c_hist_saturate``
+
+The stages of ``c_adapt_rst_n_STAGE`` and ``c_adapt_dp_reset_STAGE`` are
+``window``, ``paired``, ``filtered``, ``decided``, ``picked``, ``signed`` and
+``pending``.
 
 3.11 Mode switches under traffic
 --------------------------------
@@ -438,7 +500,9 @@ The rows below cover the run-time modes of section 6.1.
      - ``tb_mode_switch``, ``tb_apply_static`` (PAM4, NRZ, Gray and precode
        switches with expected words), ``tb_pam4`` and the other line codes,
        ``tb_random``, ``tb_mlse_apply``
-     - Switch of each mode bit on a valid word
+     - ``c_switch_to_nrz``, ``c_switch_to_pam4``, ``c_switch_to_mlse``,
+       ``c_switch_to_slicer``, ``c_switch_gray_on``, ``c_switch_gray_off``,
+       ``c_switch_precode_on``, ``c_switch_precode_off``
 
 4 Corner cases of the requirements
 ==================================
@@ -455,32 +519,39 @@ The corner cases that the requirements name are covered as follows.
    * - Interpolator wraps in both directions during full-scale symbols
      - ``tb_wrap_full_scale`` and its ``_afe1`` and ``_afe8`` variants,
        ``tb_mlse_full_scale``
-     - Forward slip and backward slip on a word with a saturated output
+     - ``c_slip_forward_full_scale``, ``c_slip_backward_full_scale``
    * - Switching between PAM4 and NRZ, and between MLSE and DFE, mid-traffic
      - ``tb_mode_switch``, ``tb_mlse_apply``, ``tb_apply_static``
-     - Switch of ``MODE.NRZ`` and of ``MODE.MLSE`` on a valid word
+     - ``c_switch_to_nrz``, ``c_switch_to_pam4``, ``c_switch_to_mlse``,
+       ``c_switch_to_slicer``
    * - FFE saturation
-     - ``tb_ffe_saturation``, ``tb_ffe_cursor_shift``
-     - Output saturated high and low
+     - ``tb_ffe_saturation``, ``tb_ffe_cursor_shift``,
+       ``tb_mlse_full_scale``, ``tb_mlse_spread``
+     - ``c_ffe_saturate_high``, ``c_ffe_saturate_low``,
+       ``c_ffe_saturate_both``
    * - Path-metric ties
      - ``tb_mlse_ties``, ``unit/mlse``
-     - Tie in a compare
+     - ``c_acs_tie_T_IJ``, ``c_acs_tie_step_S``, ``c_final_tie_B_IJ``
    * - Reset with adaptation mid-update
      - ``tb_adapt_dp_reset``, ``tb_adapt_rst_n``, ``unit/adapt``
-     - Datapath reset with an update in flight
+     - ``c_adapt_rst_n_STAGE``, ``c_adapt_dp_reset_STAGE``,
+       ``c_adapt_dp_reset_landing``
    * - No symbol lost or duplicated across wraps
      - Symbol accounting in every test, ``unit/slip``,
-       ``dv/formal/slip/slip.sby``, ``tb_drift_loss``
+       ``dv/formal/slip/slip.sby``, ``dv/formal/ingress/ingress.sby``,
+       ``dv/formal/delay/delay.sby``, ``tb_drift_loss``
      - None
    * - Path metrics never overflow
-     - Spread assertion in every MLSE test, ``tb_mlse_full_scale``
-     - Spread above 8192
+     - Spread assertions of ``fr_mlse_block`` in every MLSE test,
+       ``tb_mlse_spread`` (spread of 8395 against the bound of 12288),
+       ``tb_mlse_full_scale``
+     - None
 
 5 Targets
 =========
 
-The targets of the requirements are measured by the tests below, each on 8
-fixed seeds.
+The targets of the requirements are measured by the tests below, the
+simulations each on 8 fixed seeds.
 
 .. list-table:: Targets
    :header-rows: 1
@@ -499,7 +570,9 @@ fixed seeds.
    * - Lock within 1/16 UI by 3,000 clocks from a random phase at +-200 ppm,
        RMS error at most 1/32 UI
      - ``tb_lock_plus``, ``tb_lock_minus`` at 128 symbols,
-       ``fr_target_lock``
+       ``fr_target_lock``. ``tb_adapt_lock_plus`` and ``tb_adapt_lock_minus``
+       check the same error bounds at 16 symbols once every value has
+       converged, without the 3,000-clock bound
      - ``make test``
    * - Double model AWGN SER against PAM4 theory
      - ``fr_target_ser``
@@ -508,18 +581,102 @@ fixed seeds.
        duplicates nothing, at 4 symbols
      - ``dv/formal/dfe/dfe_resolver.sby``, ``dv/formal/slip/slip.sby``
      - ``make formal``
+   * - 90% of the lines and of the branches of the RTL, every exclusion with
+       a reason, every cover point of the plan hit
+     - The merged builds of section 7
+     - ``make coverage``
+   * - 30 one-line faults, each caught by its test or waived with a reason,
+       at most two waived
+     - ``dv/mutants/mutants.tsv``
+     - ``make mutants``
 
-6 Limits of the plan
+6 Proofs
+========
+
+``make formal`` runs every task of every ``dv/formal/*/*.sby`` file, as
+``dv/formal/README.rst`` describes. Every input of a harness is free at
+every step, resets included, and every ``prove`` task is a complete proof by
+k-induction, which holds for all time. A ``cover`` task shows that the cases
+of the proof are reached within its depth. The proofs are listed below.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Proof
+     - Property
+     - Tasks
+   * - ``dfe/dfe_resolver.sby``
+     - ``fr_dfe_resolver`` at 4 symbols equals the serial recurrence through
+       the maps, with the carried decision
+     - ``split0``, ``split1``, ``split2`` (one for each split of the prefix
+       levels), each complete at depth 4
+   * - ``slip/slip.sby``
+     - ``fr_ingress_align`` at 4 symbols loses and duplicates no sample
+       across slips, bubbles and releases
+     - ``prove`` complete at depth 8, ``cover`` at depth 12
+   * - ``ingress/ingress.sby``
+     - The valid, drop and slip flags of ``fr_ingress`` at 4 symbols follow
+       the fill that starts at ``ALIGN`` and moves with each forward slip
+     - ``prove`` complete at depth 6, ``cover`` at depth 14
+   * - ``hist/hist.sby``
+     - Every bin read of ``fr_hist`` returns the samples counted in it since
+       the last clear, saturated at the top count
+     - ``prove`` (32-bit counts, 2 RAM words) complete at depth 8,
+       ``prove_four_words`` (4 RAM words) complete at depth 4,
+       ``prove_narrow`` (2-bit counts) complete at depth 12, ``cover`` at
+       depth 16
+   * - ``delay/delay.sby``
+     - The detector delay of 52 words loses and duplicates no word across
+       bubbles and resets
+     - ``flops`` (16-symbol width on flops) and ``macro`` (128-symbol width
+       on the register file model), each complete at depth 3, ``cover`` at
+       depth 60
+
+The checkers of the histogram and ingress proofs are also bound into every
+top-level test, and the slip checker runs in ``unit/slip``.
+
+7 Coverage
+==========
+
+``make coverage`` merges the coverage data that the runs of ``make test``
+leave, as ``dv/cover/README.rst`` describes. The merged builds are those of
+``COVER_BUILDS`` in the Makefile: the 16-symbol top level, ``unit/dfe`` and
+``unit/counters`` at 16 symbols, ``unit/slip`` at 4, 16 and 128 symbols, and
+``unit/mlse``, ``unit/adapt`` and ``unit/hist`` at 16 and 128 symbols. The
+128-symbol top level runs without coverage, because coverage made its runs
+about three times slower, and its units are measured at 128 symbols in their
+own testbenches.
+
+The target fails when any file of ``rtl/`` or the total is below 90% of its
+lines or of its branches, when a cover point of ``dv/cover/`` has no hit,
+when a passed run left no data, and on any line it cannot read. The report
+prints the hit count of every cover point. Every exclusion is a line of
+``dv/cover/exclusions`` with its reason.
+
+8 Mutants
+=========
+
+``make mutants`` plants each of the 30 one-line faults of
+``dv/mutants/mutants.tsv`` in its own copy of ``rtl/``, 15 in control logic
+and 15 in the datapath, and runs the quickest test that catches it, a unit
+testbench wherever one covers the line. The target fails on a mutant that
+survives without a waiver and on a test that fails on the unchanged RTL.
+The method, the table, the two waived survivors and their reasons are given
+in the mutation test document (``doc/mutants.rst``).
+
+9 Limits of the plan
 ====================
 
 The counters and the histogram bins saturate only after 2^32 counts, which
-no top-level simulation reaches, so only the histogram unit testbench checks
-a bin at its limit. The model is checked against the design by the top-level
-tests and against its own reading of the specification by
-``fr_target_selftest``. The tests of section 3.1 to 3.6 that compute their
+no top-level simulation reaches, so saturation is checked in ``unit/counters``
+at narrow widths, in ``unit/hist`` with counts preloaded near the limit and
+in the histogram proof. The model is checked against the design by the
+top-level tests and against its own reading of the specification by
+``fr_target_selftest``. The tests of sections 3.1 to 3.6 that compute their
 own expected values (``tb_trim_extremes``, ``tb_order_align``,
 ``tb_ffe_cursor_shift``, ``tb_apply_static``, ``tb_slip_static``,
 ``tb_rx_bit_order``, ``tb_prbs_bad_words``, ``tb_prbs_reference`` and
-``tb_reg_strobes``) give those two readings a third
-one. ``CNT_PRBS_BITS_HI`` stays 0 in every test for the same reason as the
-saturation, because its first count needs 2^32 checked bits.
+``tb_reg_strobes``) give those two readings a third one.
+``CNT_PRBS_BITS_HI`` stays 0 in every top-level test for the same reason as
+the saturation, because its first count needs 2^32 checked bits.
