@@ -5,10 +5,11 @@
 
 # One add-compare-select step of the real unit, checked on its combinational
 # candidates, compares and selects at depth 1 with every input free under
-# the assumptions. The true metrics of the predecessor set are free within
-# the spread bound and across the wrap, and the branch terms are free in
-# their ranges. Each check is split by target state and proved as a lemma
-# in its own task, and later tasks assume only lemmas proved here.
+# the assumptions, so the one step is the induction step. The true metrics
+# of the predecessor set are free within the spread bound and across the
+# wrap, and the branch terms are free in their ranges. Each check is split
+# by state and proved as a lemma in its own task, and a later task assumes
+# only lemmas proved here.
 #
 #   compare     the modulo compare of two values less than 2^15 apart gives
 #               their order
@@ -18,11 +19,13 @@
 #               by identity_N, and ordered by compare and distance_N, the
 #               survivor and the metric of target N are those of the
 #               unbounded step
-#   bound_N     the true output metric of N exceeds no other by more than
-#               the bound
+#   bound_N_M   the true output metric of N exceeds that of M by no more
+#               than the bound
 #   order       outputs within the bound are ordered by the modulo compare
 #   cover       every survivor, compares across the wrap and an output
 #               spread above 9000 are reached
+#
+# plant_faults.sh shows that each check fails on a planted fault.
 
 [tasks]
 compare
@@ -38,10 +41,18 @@ select_0 select
 select_1 select
 select_2 select
 select_3 select
-bound_0 bound
-bound_1 bound
-bound_2 bound
-bound_3 bound
+bound_0_1 bound
+bound_0_2 bound
+bound_0_3 bound
+bound_1_0 bound
+bound_1_2 bound
+bound_1_3 bound
+bound_2_0 bound
+bound_2_1 bound
+bound_2_3 bound
+bound_3_0 bound
+bound_3_1 bound
+bound_3_2 bound
 order
 cover
 
@@ -68,10 +79,18 @@ select_0: read_slang -D SYNTHESIS -D PROOF_SELECT -D CUT_CANDIDATES -G TARGET=0 
 select_1: read_slang -D SYNTHESIS -D PROOF_SELECT -D CUT_CANDIDATES -G TARGET=1 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
 select_2: read_slang -D SYNTHESIS -D PROOF_SELECT -D CUT_CANDIDATES -G TARGET=2 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
 select_3: read_slang -D SYNTHESIS -D PROOF_SELECT -D CUT_CANDIDATES -G TARGET=3 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
-bound_0: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=0 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
-bound_1: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=1 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
-bound_2: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=2 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
-bound_3: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=3 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_0_1: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=0 -G OTHER=1 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_0_2: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=0 -G OTHER=2 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_0_3: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=0 -G OTHER=3 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_1_0: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=1 -G OTHER=0 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_1_2: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=1 -G OTHER=2 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_1_3: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=1 -G OTHER=3 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_2_0: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=2 -G OTHER=0 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_2_1: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=2 -G OTHER=1 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_2_3: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=2 -G OTHER=3 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_3_0: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=3 -G OTHER=0 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_3_1: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=3 -G OTHER=1 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
+bound_3_2: read_slang -D SYNTHESIS -D PROOF_BOUND -G TARGET=3 -G OTHER=2 fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
 order: read_slang -D SYNTHESIS -D PROOF_ORDER -D CUT_AFTER fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
 cover: read_slang -D SYNTHESIS -D COVER fr_pkg.sv fr_mlse_acs.sv mlse_acs_formal.sv --top mlse_acs_formal
 compare: prep -top mlse_compare_formal

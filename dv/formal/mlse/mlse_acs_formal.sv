@@ -7,6 +7,7 @@ module mlse_acs_formal
   import fr_pkg::*;
 #(
     parameter  int TARGET      = 0,
+    parameter  int OTHER       = 0,
     localparam int HALF_STATES = MLSE_STATES / 2,
     localparam int PRODUCT_W   = SAMPLE_W + 4,
     localparam int TRUE_W      = 18
@@ -224,10 +225,16 @@ module mlse_acs_formal
   endfunction
 
   // Every output state counts, because the next step may take either set
-  function automatic logic after_within(input int first);
-    after_within = 1'b1;
-    for (int second = 0; second < MLSE_STATES; second++) begin
-      if (after[first] - after[second] > SPREAD_BOUND) after_within = 1'b0;
+  function automatic logic after_within(input int first, input int second);
+    after_within = int'(after[first]) - int'(after[second]) <= SPREAD_BOUND;
+  endfunction
+
+  function automatic logic after_set_within();
+    after_set_within = 1'b1;
+    for (int first = 0; first < MLSE_STATES; first++) begin
+      for (int second = 0; second < MLSE_STATES; second++) begin
+        if (!after_within(first, second)) after_set_within = 1'b0;
+      end
     end
   endfunction
 
@@ -287,13 +294,13 @@ module mlse_acs_formal
 
 `ifdef PROOF_BOUND
   always_comb begin
-    a_bound : assert (after_within(TARGET));
+    a_bound : assert (after_within(TARGET, OTHER));
   end
 `endif
 
 `ifdef PROOF_ORDER
   always_comb begin
-    m_within : assume (after_within(0) && after_within(1) && after_within(2) && after_within(3));
+    m_within : assume (after_set_within());
   end
 
   always_comb begin

@@ -8,13 +8,11 @@ module mlse_compare_formal
 #(
     parameter int WIDE_W = 18
 ) (
-    input logic                     clk,
     input logic signed [WIDE_W-1:0] in_first,
     input logic signed [WIDE_W-1:0] in_second
 );
 
   typedef logic [METRIC_W-1:0] metric_t;
-  typedef logic signed [WIDE_W-1:0] wide_t;
 
   logic signed [WIDE_W:0] apart;
 
