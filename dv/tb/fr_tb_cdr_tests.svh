@@ -1148,6 +1148,169 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   endtask
 
   // ==========================================================================
+  // FREQ at both limits
+  // ==========================================================================
+  // NRZ decisions on PAM4 traffic, with h1 far from the post-cursor of the
+  // lock channel (h1 of 58), bias T one way at every sampling phase: negative
+  // with h1 = 127 and positive with h1 = -100. KI is 0 and KI_OPEN is 0,
+  // because these words are never open, so FREQ runs into each limit while the
+  // phase rotates through slips. Odd seeds turn the vote off and keep the
+  // reset KP, even seeds vote with the largest FD_STEP at KP = 0.
+  localparam int FREQ_LIMIT_HIGH = 2 ** 19 - 1;
+  localparam int FREQ_LIMIT_LOW = -(2 ** 19);
+  localparam int FREQ_REACH_CLOCKS = 6000;
+  localparam int FREQ_HOLD_CLOCKS = 600;
+  localparam int FREQ_HOLD_BAND = 4096;
+  localparam int SATURATION_H1_HIGH = 127;
+  localparam int SATURATION_H1_LOW = -100;
+
+  function int model_freq();
+    int value;
+    void'(fr_rx_apb(model, 0, int'(FR_CDR_FREQ), 0, 0, value));
+    return value;
+  endfunction
+
+  function int distance(int value, int limit);
+    return value > limit ? value - limit : limit - value;
+  endfunction
+
+  // One CDR_FREQ read in flight at a time, each checked against the model
+  // when it lands
+  fr_tb_apb_item freq_read;
+
+  task poll_freq(int limit, bit post_next, inout int reads, inout int reads_at_limit,
+                 inout int farthest_read);
+    int value;
+    if (freq_read != null && freq_read.done) begin
+      value = int'(signed'(freq_read.rdata));
+      reads++;
+      if (value == limit) reads_at_limit++;
+      if (distance(value, limit) > farthest_read) farthest_read = distance(value, limit);
+      freq_read = null;
+    end
+    if (freq_read == null && post_next)
+      freq_read = post(1'b0, FR_CDR_FREQ, 0, 0, 0, rng.range(0, 3));
+  endtask
+
+  // Runs until the model's FREQ reaches the limit, then for the hold clocks,
+  // with the design's CDR_FREQ read throughout
+  task drive_freq_to(int limit, string side);
+    int from_edge;
+    int reached;
+    int model_at_limit;
+    int model_farthest;
+    int reads;
+    int reads_at_limit;
+    int farthest_read;
+    int value;
+    int ignored[3];
+    from_edge = edge_count;
+    reached   = 0;
+    freq_read = null;
+    ignored   = '{0, 0, 0};
+    while (edge_count < from_edge + FREQ_REACH_CLOCKS && model_freq() != limit) begin
+      cycles(1);
+      poll_freq(limit, 1'b1, ignored[0], ignored[1], ignored[2]);
+    end
+    require(model_freq() == limit, $sformatf(
+            "model FREQ %0d after %0d clocks, short of the %s limit %0d",
+            model_freq(),
+            edge_count - from_edge,
+            side,
+            limit
+            ));
+    reached        = edge_count - from_edge;
+
+    // Hold, from the first edge at the limit
+    model_at_limit = 0;
+    model_farthest = 0;
+    reads          = 0;
+    reads_at_limit = 0;
+    farthest_read  = 0;
+    if (freq_read != null) finish(freq_read);
+    freq_read = null;
+    for (int clock = 0; clock < FREQ_HOLD_CLOCKS; clock++) begin
+      value = model_freq();
+      if (value == limit) model_at_limit++;
+      if (distance(value, limit) > model_farthest) model_farthest = distance(value, limit);
+      poll_freq(limit, 1'b1, reads, reads_at_limit, farthest_read);
+      cycles(1);
+    end
+    if (freq_read != null) finish(freq_read);
+    poll_freq(limit, 1'b0, reads, reads_at_limit, farthest_read);
+    $display(
+        "tb: FREQ %s limit %0d reached after %0d clocks, then at it on %0d of %0d clocks and at most %0d away, CDR_FREQ at it on %0d of %0d reads and at most %0d away",
+        side, limit, reached, model_at_limit, FREQ_HOLD_CLOCKS, model_farthest, reads_at_limit,
+        reads, farthest_read);
+    require(model_at_limit * 3 >= FREQ_HOLD_CLOCKS * 2 && model_farthest <= FREQ_HOLD_BAND,
+            $sformatf(
+            "model FREQ left the %s limit, at it on %0d of %0d clocks, %0d away at most",
+            side,
+            model_at_limit,
+            FREQ_HOLD_CLOCKS,
+            model_farthest
+            ));
+    require(
+        reads >= FREQ_HOLD_CLOCKS / 8 && reads_at_limit * 2 >= reads &&
+                farthest_read <= FREQ_HOLD_BAND,
+        $sformatf(
+        "CDR_FREQ at the %s limit on %0d of %0d reads, %0d away at most",
+        side,
+        reads_at_limit,
+        reads,
+        farthest_read
+        ));
+  endtask
+
+  task test_freq_saturation();
+    fr_tb_config config_set;
+    counts_t     counts;
+    data_t       fd;
+    int          kp;
+    reset_block(rng.range(2, 6));
+    config_set     = lock_config();
+    config_set.nrz = 1'b1;
+    config_set.h1  = SATURATION_H1_HIGH;
+    load_config(config_set);
+    write(FR_ALIGN, rng.range(0, SYMBOLS - 1), 4'hF, 0);
+    set_dp_reset(1'b0);
+    clear_counters();
+    cycles(10);
+    set_manual_code(32);
+    cycles(2);
+    set_manual_code(64);
+    cycles(10);
+
+    // Vote off or at the largest step, integral on every word
+    fd = cdr_fd_reset() & ~data_t'(32'h1000_FFFF);
+    if (seed % 2 == 0) fd |= 32'h0000_FFFF;
+    kp = seed % 2 == 0 ? 0 : int'(cdr_ctrl_reset() >> 4 & 15);
+    write(FR_CDR_FD, fd, 4'hF, 0);
+    set_loop(1'b1, cdr_ctrl_word(1'b0, kp, 0));
+    drive_freq_to(FREQ_LIMIT_LOW, "lower");
+    check_snapshot(counts);
+    require(counts.slip_backward > 0, "no backward slip on the way to the lower limit");
+
+    // h1 far below the post-cursor, applied under the running loop
+    write(FR_DFE, data_t'(8'(SATURATION_H1_LOW)), 4'hF, 0);
+    apply();
+    drive_freq_to(FREQ_LIMIT_HIGH, "upper");
+    check_snapshot(counts);
+    $display(
+        "tb: FREQ saturation, KP %0d, CDR_FD 0x%08h: %0d forward, %0d backward slips, %0d dropped clocks",
+        kp, fd, counts.slip_forward, counts.slip_backward, counts.dropped);
+    require(counts.slip_forward > 0, "no forward slip on the way to the upper limit");
+
+    // Manual mode clears FREQ
+    set_loop(1'b0);
+    cycles(3);
+    read_expect(FR_CDR_FREQ, 0);
+    drain();
+    check_accounting(1'b1);
+    pass(1500);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function void setup();
@@ -1181,6 +1344,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_cdr_reset":                                lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_cdr_registers":                            lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_close_words":                              lock_channel(-200, 1'b1);
+      "tb_freq_saturation":                          lock_channel(0, 1'b1);
       "tb_random_cdr": begin
         lock_channel(rng.range(-200, 200), 1'b1);
         set_mismatch();
@@ -1209,6 +1373,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_cdr_registers":                            test_cdr_registers();
       "tb_random_cdr":                               test_random_cdr();
       "tb_close_words":                              test_close_words();
+      "tb_freq_saturation":                          test_freq_saturation();
       default:                                       super.run();
     endcase
   endtask

@@ -17,7 +17,7 @@ TB_LINE_CODES := tb_pam4 tb_pam4_gray tb_pam4_precode tb_pam4_gray_precode \
 TB_CDR := tb_loop_latency tb_wrap_full_scale tb_boundary_park tb_boundary_park_jitter \
           tb_manual_steps tb_drift_loss tb_bubbles tb_cdr_reset tb_cdr_registers \
           tb_close_words tb_lock_plus tb_lock_minus \
-          tb_slip_after_dp_reset tb_slip_after_rst_n tb_apply_equalizer
+          tb_slip_after_dp_reset tb_slip_after_rst_n tb_apply_equalizer tb_freq_saturation
 
 # The same tests at the smallest and largest AFE latency (suffix _afeN)
 TB_CDR_AFE := $(foreach latency,1 8,tb_loop_latency_afe$(latency) \
