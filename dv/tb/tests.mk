@@ -77,7 +77,7 @@ TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_random:11 tb_random:12 tb_random_reset:11 tb_random_reset:12 \
                 tb_loss_channel:1 tb_loss_channel:2 \
                 $(foreach seed,$(TB_LOCK_SEEDS),tb_lock_plus:$(seed) tb_lock_minus:$(seed)) \
-                tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 \
+                tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 tb_freq_saturation:3 \
                 tb_loop_latency:1 tb_loop_latency:4 \
                 tb_slip_after_dp_reset:3 tb_slip_after_dp_reset:4 \
                 tb_slip_after_rst_n:3 tb_slip_after_rst_n:4 \
