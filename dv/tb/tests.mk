@@ -17,7 +17,7 @@ TB_LINE_CODES := tb_pam4 tb_pam4_gray tb_pam4_precode tb_pam4_gray_precode \
 TB_CDR := tb_loop_latency tb_wrap_full_scale tb_boundary_park tb_boundary_park_jitter \
           tb_manual_steps tb_drift_loss tb_bubbles tb_cdr_reset tb_cdr_registers \
           tb_close_words tb_lock_plus tb_lock_minus \
-          tb_slip_after_dp_reset tb_slip_after_rst_n tb_apply_equalizer
+          tb_slip_after_dp_reset tb_slip_after_rst_n tb_apply_equalizer tb_freq_saturation
 
 # The same tests at the smallest and largest AFE latency (suffix _afeN)
 TB_CDR_AFE := $(foreach latency,1 8,tb_loop_latency_afe$(latency) \
@@ -77,7 +77,7 @@ TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_random:11 tb_random:12 tb_random_reset:11 tb_random_reset:12 \
                 tb_loss_channel:1 tb_loss_channel:2 \
                 $(foreach seed,$(TB_LOCK_SEEDS),tb_lock_plus:$(seed) tb_lock_minus:$(seed)) \
-                tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 \
+                tb_manual_steps:3 tb_bubbles:3 tb_drift_loss:3 tb_random_cdr:11 tb_freq_saturation:3 \
                 tb_loop_latency:1 tb_loop_latency:4 \
                 tb_slip_after_dp_reset:3 tb_slip_after_dp_reset:4 \
                 tb_slip_after_rst_n:3 tb_slip_after_rst_n:4 \
