@@ -411,7 +411,8 @@ register of earlier releases and its test are gone.
      - Cover points
    * - Detector, loop filter, ``FREQ`` saturation, gains
      - ``tb_lock_plus``, ``tb_lock_minus``, ``tb_cdr_registers``,
-       ``tb_random_cdr``, ``fr_target_lock``
+       ``tb_random_cdr``, ``tb_freq_saturation`` (both ``FREQ`` limits
+       reached and held), ``fr_target_lock``
      - None
    * - Loop latency of 11 and 12 clocks
      - ``tb_loop_latency`` and its ``_afe1`` and ``_afe8`` variants
