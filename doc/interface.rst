@@ -395,9 +395,11 @@ sign-extended terms and ``FREQ`` as it stood before the edge,
 ``FREQ' = sat20(FREQ + (i ? T >>> KI : 0) + vote * FD_STEP)``,
 
 where the second sum is formed at 22 bits before it saturates. The integral
-term takes ``i = v`` while ``CDR_FD.KI_OPEN`` is 0, and ``i = v and open``
-(``open`` as defined for the rotation vote below) while it is 1. ``FD_STEP`` is
-unsigned and is added with the sign of the vote.
+term takes ``i = v and open`` (``open`` as defined for the rotation vote
+below) while the line is guarded and ``CDR_FD.KI_OPEN`` is 1, and ``i = v``
+otherwise. The line is guarded unless ``CDR_FD.PAM4_ONLY`` is 1 and the active
+``MODE.NRZ`` is 1, both as they stood before the edge. ``FD_STEP`` is unsigned
+and is added with the sign of the vote.
 
 Manual mode and takeover. While ``LOOP`` is 0, at every edge at which the
 datapath is out of reset, ``PHASE`` takes ``{CDR_MANUAL.CODE, 9'b0}``,
@@ -438,8 +440,9 @@ gives its transitions.
        ``CLOSED_RUN`` + 1. The ``CLOSE_WORDS``-th closed word in a row fires
        the vote and clears ``INSIDE``, ``OPEN_RUN`` and ``CLOSED_RUN``
 
-A firing with ``CDR_LOCK.VOTE_WORDS <= OPEN_RUN < LOCK_WORDS``, with
-``OPEN_RUN`` as it stood before the firing, gives ``vote`` = +1 when
+A firing with ``W <= OPEN_RUN < LOCK_WORDS``, with ``OPEN_RUN`` as it stood
+before the firing and ``W`` as ``CDR_LOCK.VOTE_WORDS`` on a guarded line and 0
+otherwise, gives ``vote`` = +1 when
 ``ENTRY_NEG`` is 1 and ``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and
 ``EXIT_NEG`` is 1. Every other edge has ``vote`` = 0. The vote enters the
 ``FREQ`` update of the same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
@@ -481,10 +484,13 @@ mistuned sets of the convergence tests at 0 ppm, either effect alone put
 symbols the loop therefore resets to ``KI_OPEN`` = 1, ``VOTE_WORDS`` = 24 and
 ``FD_STEP`` = 0x1000, which moves ``FREQ`` by the same 30.5 ppm a vote as
 0x8000 does at 128 symbols. A rotation at 200 ppm keeps the eye open for 17
-words or more a passage at that size. At 128 symbols a rotation at 200 ppm
-can pass the eye of a mistuned set in one to three words, and the
-frequency pull-in from such a set needs the integral of closed words and those
-short passages, so the loop resets with ``KI_OPEN`` and ``VOTE_WORDS`` at 0.
+words or more a passage at that size. At 128 symbols PAM4 needs both guards,
+because a PAM4 MLSE start rotated with either one alone, and ``VOTE_WORDS``
+resets to 8 there. In the model, 4 still let PAM4 MLSE starts rotate and 16
+lost the PAM4 pull-in at 200 ppm. An NRZ rotation at 200 ppm can pass the eye
+of a mistuned set in one to three words, and its frequency pull-in needs the
+integral of closed words and those short passages, so ``PAM4_ONLY`` resets to
+1 at 128 symbols and takes both guards off NRZ.
 
 6.7 Output
 ----------
@@ -881,7 +887,7 @@ the same names.
      - RW
      - build
      - [15:0] ``FD_STEP`` (0 turns the vote off), [23:16] ``OPEN_MIN``,
-       [27:24] ``CLOSE_WORDS``, [28] ``KI_OPEN``
+       [27:24] ``CLOSE_WORDS``, [28] ``KI_OPEN``, [29] ``PAM4_ONLY``
    * - 0x06C
      - ``CDR_LOCK``
      - RW
@@ -1030,11 +1036,12 @@ The clock recovery resets to ``LOOP`` = 0, ``KP`` = log2(``SYMBOLS``) - 3,
 ``KI`` = log2(``SYMBOLS``) - 2, each clamped at 0 (0x00000540 at 128 symbols
 and 0x00000210 at 16). From 32 symbols up ``FD_STEP`` resets to 0x8000 (half a
 code a clock), ``OPEN_MIN`` to 11 ``SYMBOLS``/16, ``CLOSE_WORDS`` to 6,
-``KI_OPEN`` to 0, ``LOCK_WORDS`` to 512 and ``VOTE_WORDS`` to 0 (``CDR_FD``
-0x06588000 and ``CDR_LOCK`` 0x00000200 at 128 symbols). Below 32 symbols
-``FD_STEP`` resets to 0x1000, ``OPEN_MIN`` to 3 ``SYMBOLS``/4, ``CLOSE_WORDS``
-to 11, ``KI_OPEN`` to 1, ``LOCK_WORDS`` to 256 and ``VOTE_WORDS`` to 24
-(0x1B0C1000 and 0x00180100 at 16). Narrow words give noisier votes, which the
+``KI_OPEN`` to 1, ``PAM4_ONLY`` to 1, ``LOCK_WORDS`` to 512 and
+``VOTE_WORDS`` to 8 (``CDR_FD`` 0x36588000 and ``CDR_LOCK`` 0x00080200 at 128
+symbols). Below 32 symbols ``FD_STEP`` resets to 0x1000, ``OPEN_MIN`` to 3
+``SYMBOLS``/4, ``CLOSE_WORDS`` to 11, ``KI_OPEN`` to 1, ``PAM4_ONLY`` to 0,
+``LOCK_WORDS`` to 256 and ``VOTE_WORDS`` to 24 (0x1B0C1000 and 0x00180100 at
+16). Narrow words give noisier votes, which the
 longer exit run absorbs, and section 6.6 gives the reasons for the other
 narrow values.
 

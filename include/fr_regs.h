@@ -140,6 +140,7 @@
 #define FR_CDR_FD_CLOSE_WORDS_SHIFT 24
 #define FR_CDR_FD_CLOSE_WORDS_MASK  0xFu
 #define FR_CDR_FD_KI_OPEN           (1u << 28)
+#define FR_CDR_FD_PAM4_ONLY         (1u << 29)
 
 #define FR_CDR_LOCK_LOCK_WORDS_MASK  0x3FFu
 #define FR_CDR_LOCK_VOTE_WORDS_SHIFT 16
@@ -185,9 +186,9 @@
   (FR_CDR_WIDE_WORDS(symbols) ? 11 * (symbols) / 16 : 3 * (symbols) / 4)
 #define FR_CDR_CLOSE_WORDS_RESET(symbols) (FR_CDR_WIDE_WORDS(symbols) ? 6 : 11)
 #define FR_CDR_FD_STEP_RESET(symbols)     (FR_CDR_WIDE_WORDS(symbols) ? 0x8000u : 0x1000u)
-#define FR_CDR_KI_OPEN_RESET(symbols)     (FR_CDR_WIDE_WORDS(symbols) ? 0u : FR_CDR_FD_KI_OPEN)
+#define FR_CDR_PAM4_ONLY_RESET(symbols)   (FR_CDR_WIDE_WORDS(symbols) ? FR_CDR_FD_PAM4_ONLY : 0u)
 #define FR_CDR_LOCK_WORDS_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 512u : 256u)
-#define FR_CDR_VOTE_WORDS_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 0u : 24u)
+#define FR_CDR_VOTE_WORDS_RESET(symbols)  (FR_CDR_WIDE_WORDS(symbols) ? 8u : 24u)
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -215,7 +216,8 @@
   (((unsigned)FR_CDR_KP_RESET(symbols) << FR_CDR_CTRL_KP_SHIFT) |              \
    ((unsigned)FR_CDR_KI_RESET(symbols) << FR_CDR_CTRL_KI_SHIFT))
 #define FR_CDR_FD_RESET(symbols)                                               \
-  (FR_CDR_FD_STEP_RESET(symbols) | FR_CDR_KI_OPEN_RESET(symbols) |             \
+  (FR_CDR_FD_STEP_RESET(symbols) | FR_CDR_FD_KI_OPEN |                        \
+   FR_CDR_PAM4_ONLY_RESET(symbols) |                                           \
    ((unsigned)FR_CDR_OPEN_MIN_RESET(symbols) << FR_CDR_FD_OPEN_MIN_SHIFT) |    \
    ((unsigned)FR_CDR_CLOSE_WORDS_RESET(symbols) << FR_CDR_FD_CLOSE_WORDS_SHIFT))
 #define FR_CDR_LOCK_RESET(symbols)                                             \

@@ -47,6 +47,15 @@ module fr_cdr
   // --------------------------------------------------------------------------
   // Loop filter
   // --------------------------------------------------------------------------
+  logic                    line_guarded;
+  logic                    guard_ki_open;
+  logic [VOTE_WORDS_W-1:0] guard_vote_words;
+
+  // With PAM4_ONLY an NRZ line integrates every word and votes from every passage
+  assign line_guarded     = !(cfg.cdr_pam4_only && cfg.dp.mode.nrz);
+  assign guard_ki_open    = cfg.cdr_ki_open && line_guarded;
+  assign guard_vote_words = line_guarded ? cfg.cdr_vote_words : '0;
+
   fr_cdr_loop u_loop (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -57,9 +66,9 @@ module fr_cdr
       .ki          (cfg.cdr_ki),
       .fd_step     (cfg.cdr_fd_step),
       .open_min    (cfg.cdr_open_min),
-      .ki_open     (cfg.cdr_ki_open),
+      .ki_open     (guard_ki_open),
       .lock_words  (cfg.cdr_lock_words),
-      .vote_words  (cfg.cdr_vote_words),
+      .vote_words  (guard_vote_words),
       .close_words (cfg.cdr_close_words),
       .detect_valid(detect_valid),
       .detect_sum  (detect_sum),

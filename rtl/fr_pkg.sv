@@ -177,6 +177,7 @@ package fr_pkg;
     logic [FD_STEP_W-1:0]            cdr_fd_step;
     logic [OPEN_MIN_W-1:0]           cdr_open_min;
     logic                            cdr_ki_open;
+    logic                            cdr_pam4_only;
     logic [LOCK_WORDS_W-1:0]         cdr_lock_words;
     logic [VOTE_WORDS_W-1:0]         cdr_vote_words;
     logic [AFE_LAT_W-1:0]            afe_latency;

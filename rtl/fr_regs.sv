@@ -166,6 +166,7 @@ module fr_regs
     cdr_fd_value[OPEN_MIN_LSB+:OPEN_MIN_W] = cfg.cdr_open_min;
     cdr_fd_value[CLOSE_WORDS_LSB+:CLOSE_WORDS_W] = cfg.cdr_close_words;
     cdr_fd_value[KI_OPEN_BIT] = cfg.cdr_ki_open;
+    cdr_fd_value[PAM4_ONLY_BIT] = cfg.cdr_pam4_only;
 
     cdr_lock_value = '0;
     cdr_lock_value[LOCK_WORDS_LSB+:LOCK_WORDS_W] = cfg.cdr_lock_words;

@@ -49,6 +49,7 @@ module fr_regs_file
   logic             [   OPEN_MIN_W-1:0] cdr_open_min;
   logic             [CLOSE_WORDS_W-1:0] cdr_close_words;
   logic                                 cdr_ki_open;
+  logic                                 cdr_pam4_only;
   logic             [ LOCK_WORDS_W-1:0] cdr_lock_words;
   logic             [ VOTE_WORDS_W-1:0] cdr_vote_words;
   logic             [    AFE_LAT_W-1:0] afe_latency;
@@ -124,6 +125,7 @@ module fr_regs_file
       cdr_open_min    <= OPEN_MIN_W'(OPEN_MIN_RESET);
       cdr_close_words <= CLOSE_WORDS_W'(CLOSE_WORDS_RESET);
       cdr_ki_open     <= KI_OPEN_RESET;
+      cdr_pam4_only   <= PAM4_ONLY_RESET;
       cdr_lock_words  <= LOCK_WORDS_W'(LOCK_WORDS_RESET);
       cdr_vote_words  <= VOTE_WORDS_W'(VOTE_WORDS_RESET);
       afe_latency     <= AFE_LAT_W'(AFE_LATENCY_RESET);
@@ -139,6 +141,7 @@ module fr_regs_file
         cdr_open_min    <= write_value[OPEN_MIN_LSB+:OPEN_MIN_W];
         cdr_close_words <= write_value[CLOSE_WORDS_LSB+:CLOSE_WORDS_W];
         cdr_ki_open     <= write_value[KI_OPEN_BIT];
+        cdr_pam4_only   <= write_value[PAM4_ONLY_BIT];
       end
 
       if (write_enable.cdr_lock) begin
@@ -336,6 +339,7 @@ module fr_regs_file
     cfg.cdr_lock_words   = cdr_lock_words;
     cfg.cdr_close_words  = cdr_close_words;
     cfg.cdr_ki_open      = cdr_ki_open;
+    cfg.cdr_pam4_only    = cdr_pam4_only;
     cfg.cdr_vote_words   = cdr_vote_words;
     cfg.afe_latency      = afe_latency;
 

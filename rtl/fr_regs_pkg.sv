@@ -112,6 +112,7 @@ package fr_regs_pkg;
   localparam int OPEN_MIN_LSB = 16;
   localparam int CLOSE_WORDS_LSB = 24;
   localparam int KI_OPEN_BIT = 28;
+  localparam int PAM4_ONLY_BIT = 29;
   localparam int LOCK_WORDS_LSB = 0;
   localparam int VOTE_WORDS_LSB = 16;
   localparam int MODE_MLSE_BIT = 1;
@@ -148,13 +149,14 @@ package fr_regs_pkg;
   localparam int KI_RESET = clamp_to_field(SYMBOLS_LOG2 - 2, SHIFT_W);
   // Wide words take a lower open-eye count and longer runs to hold the vote
   // and the lock indication steady in noise, narrow words a longer exit run.
-  // Narrow words also take a finer vote step, integrate open words only and
-  // vote only from long passages, because a closed narrow word's detector
-  // output and a short passage are mostly noise.
+  // Narrow words also take a finer vote step and vote only from longer
+  // passages. Wide words keep both guards off NRZ, whose eye is open for only
+  // a few words of each passage at the specified ppm offset.
   localparam bit WIDE_WORDS = SYMBOLS >= 32;
   localparam int FD_STEP_RESET = WIDE_WORDS ? 'h8000 : 'h1000;
-  localparam bit KI_OPEN_RESET = !WIDE_WORDS;
-  localparam int VOTE_WORDS_RESET = WIDE_WORDS ? 0 : 24;
+  localparam bit KI_OPEN_RESET = 1'b1;
+  localparam bit PAM4_ONLY_RESET = WIDE_WORDS;
+  localparam int VOTE_WORDS_RESET = WIDE_WORDS ? 8 : 24;
   localparam int OPEN_MIN_RESET = clamp_to_field(
       WIDE_WORDS ? 11 * SYMBOLS / 16 : 3 * SYMBOLS / 4, OPEN_MIN_W
   );

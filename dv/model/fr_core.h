@@ -412,6 +412,7 @@ typedef struct {
   uint32_t    prbs_ctrl;
   fr_cdr_regs cdr;
   fr_cdr_regs cdr_before;
+  uint32_t    mode_before;
   uint32_t    written;
   uint32_t    adapt_ctrl;
   uint32_t    adapt_step;
@@ -488,6 +489,7 @@ int  fr_rxm_apb_wait(const fr_rx_model *rxm, int write, uint32_t addr);
 int  fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
                   int close_words, int vote_words);
 void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_entry *word);
+fr_cdr_regs fr_loop_guard(const fr_cdr_regs *regs, uint32_t mode);
 
 /* ----------------------------------------------------------------------------
  * True phase and the model instance

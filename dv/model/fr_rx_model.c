@@ -29,7 +29,7 @@
 #define CDR_FD_BITS     (FR_CDR_FD_FD_STEP_MASK << FR_CDR_FD_FD_STEP_SHIFT |        \
                          FR_CDR_FD_OPEN_MIN_MASK << FR_CDR_FD_OPEN_MIN_SHIFT |      \
                          FR_CDR_FD_CLOSE_WORDS_MASK << FR_CDR_FD_CLOSE_WORDS_SHIFT | \
-                         FR_CDR_FD_KI_OPEN)
+                         FR_CDR_FD_KI_OPEN | FR_CDR_FD_PAM4_ONLY)
 #define CDR_LOCK_BITS   (FR_CDR_LOCK_LOCK_WORDS_MASK |                              \
                          FR_CDR_LOCK_VOTE_WORDS_MASK << FR_CDR_LOCK_VOTE_WORDS_SHIFT)
 
@@ -83,6 +83,7 @@ void fr_rxm_reset(fr_rx_model *rxm) {
   rxm->cdr.lock = FR_CDR_LOCK_RESET(rxm->symbols);
   rxm->cdr.afe_latency = FR_AFE_LATENCY_RESET;
   rxm->cdr_before = rxm->cdr;
+  rxm->mode_before = rxm->active.mode;
   for (int i = 0; i < FR_QUEUE; i++) rxm->slip_edge[i] = -1;
 
   rxm->adapt_ctrl = FR_ADAPT_CTRL_RESET;
@@ -620,6 +621,18 @@ static int field_of(uint32_t value, int shift, uint32_t mask) {
   return (int)((value >> shift) & mask);
 }
 
+/* Returns the loop registers as they act on the line. With PAM4_ONLY an NRZ
+ * line integrates every word and votes from every passage. */
+fr_cdr_regs fr_loop_guard(const fr_cdr_regs *regs, uint32_t mode) {
+  fr_cdr_regs guarded = *regs;
+
+  if ((regs->fd & FR_CDR_FD_PAM4_ONLY) && (mode & FR_MODE_NRZ)) {
+    guarded.fd &= ~FR_CDR_FD_KI_OPEN;
+    guarded.lock &= ~(FR_CDR_LOCK_VOTE_WORDS_MASK << FR_CDR_LOCK_VOTE_WORDS_SHIFT);
+  }
+  return guarded;
+}
+
 /* Returns the vote of one valid word reaching the loop. A passage votes only
  * when its open run reached VOTE_WORDS and stayed below LOCK_WORDS. */
 int fr_loop_vote(fr_loop_state *loop, int detector, int open_count, int open_min, int lock_words,
@@ -706,7 +719,7 @@ static void update_loop(fr_rx_model *rxm) {
     rxm->loop_head = (rxm->loop_head + 1) % FR_QUEUE;
     rxm->loop_count--;
   }
-  regs = rxm->cdr_before;
+  regs = fr_loop_guard(&rxm->cdr_before, rxm->mode_before);
   fr_loop_step(&rxm->loop, &regs, &word);
 }
 
@@ -760,6 +773,7 @@ static void adapt(fr_rx_model *rxm) {
 static void end_edge(fr_rx_model *rxm) {
   rxm->active_history[rxm->edge % (FR_APPLY_LATENCY + 1)] = rxm->active;
   rxm->cdr_before = rxm->cdr;
+  rxm->mode_before = rxm->active.mode;
   rxm->adapt_ctrl_before = rxm->adapt_ctrl;
   rxm->adapt_step_before = rxm->adapt_step;
   rxm->hist_run_before = rxm->hist_run;

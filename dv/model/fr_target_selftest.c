@@ -188,7 +188,7 @@ static void test_registers(void) {
 
   /* clock recovery fields */
   CHECK(reg_write(&b, FR_CDR_CTRL, -1) == 0 && reg_read(&b, FR_CDR_CTRL) == 0x00000FF1, "CDR_CTRL fields");
-  CHECK(reg_write(&b, FR_CDR_FD, -1) == 0 && reg_read(&b, FR_CDR_FD) == 0x1FFFFFFF, "CDR_FD fields");
+  CHECK(reg_write(&b, FR_CDR_FD, -1) == 0 && reg_read(&b, FR_CDR_FD) == 0x3FFFFFFF, "CDR_FD fields");
   CHECK(reg_write(&b, FR_CDR_LOCK, -1) == 0 && reg_read(&b, FR_CDR_LOCK) == 0x003F03FF, "CDR_LOCK fields");
   CHECK(reg_write(&b, 0x0B0, -1) == 1, "0x0B0 is unmapped");
   CHECK(reg_write(&b, FR_CDR_MANUAL, -1) == 0 && reg_read(&b, FR_CDR_MANUAL) == 0x7F, "CDR_MANUAL field");
@@ -203,7 +203,7 @@ static void test_registers(void) {
   /* build-dependent reset values at 128 symbols */
   start(&b, 128, 1);
   CHECK(reg_read(&b, FR_CDR_CTRL) == 0x00000540, "CDR_CTRL reset at 128");
-  CHECK(reg_read(&b, FR_CDR_FD) == 0x06588000 && reg_read(&b, FR_CDR_LOCK) == 0x200, "CDR_FD and CDR_LOCK reset at 128");
+  CHECK(reg_read(&b, FR_CDR_FD) == 0x36588000 && reg_read(&b, FR_CDR_LOCK) == 0x00080200, "CDR_FD and CDR_LOCK reset at 128");
   free(b.m);
 }
 
@@ -430,6 +430,21 @@ static void test_loop(void) {
   CHECK(loop.phase == 6 && loop.freq == 0, "closed word with KI_OPEN: phase %u freq %d", loop.phase, loop.freq);
   step_word(&loop, &regs, 1, 100, 12);
   CHECK(loop.phase == 12 && loop.freq == 3, "open word with KI_OPEN: phase %u freq %d", loop.phase, loop.freq);
+
+  /* PAM4_ONLY takes both guards off an NRZ line only */
+  regs = loop_regs(0x00000541, 0x00080200);
+  regs.fd |= FR_CDR_FD_KI_OPEN | FR_CDR_FD_PAM4_ONLY;
+  {
+    fr_cdr_regs pam4 = fr_loop_guard(&regs, 0);
+    fr_cdr_regs nrz = fr_loop_guard(&regs, FR_MODE_NRZ | FR_MODE_MLSE);
+    fr_cdr_regs plain;
+    CHECK(pam4.fd == regs.fd && pam4.lock == regs.lock, "PAM4_ONLY keeps the guards on PAM4");
+    CHECK(nrz.fd == (regs.fd & ~FR_CDR_FD_KI_OPEN) && nrz.lock == 0x200 && nrz.ctrl == regs.ctrl,
+          "PAM4_ONLY clears KI_OPEN and VOTE_WORDS on NRZ: fd %08x lock %08x", nrz.fd, nrz.lock);
+    regs.fd &= ~FR_CDR_FD_PAM4_ONLY;
+    plain = fr_loop_guard(&regs, FR_MODE_NRZ);
+    CHECK(plain.fd == regs.fd && plain.lock == regs.lock, "NRZ keeps the guards without PAM4_ONLY");
+  }
 
   /* manual mode */
   regs = loop_regs(0x00000540, 256);

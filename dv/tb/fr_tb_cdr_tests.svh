@@ -881,7 +881,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
         4: begin
           if (!loop) begin
             write(FR_CDR_FD, {
-                  3'h0, 1'(rng.range(0, 1)), 4'(rng.range(2, 15)), 8'(rng.range(0, SYMBOLS)),
+                  2'h0, 2'(rng.range(0, 3)), 4'(rng.range(2, 15)), 8'(rng.range(0, SYMBOLS)),
                   16'(rng.next32())}, 4'hF,
                   0);
           end

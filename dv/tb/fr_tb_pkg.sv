@@ -191,16 +191,17 @@ package fr_tb_pkg;
   endfunction
 
   // Vote settings by build size: words of 32 symbols and more open at
-  // 11 S/16, close after 6 words and step by 0x8000. Narrower words open at
-  // 3 S/4, close after 11 words, step by 0x1000, integrate open words only
-  // and vote from passages of 24 open words.
+  // 11 S/16, close after 6 words, step by 0x8000 and guard PAM4 only.
+  // Narrower words open at 3 S/4, close after 11 words and step by 0x1000.
+  // Both integrate open words only, wide words vote from passages of 8 open
+  // words and narrow words from 24.
   function automatic data_t cdr_fd_reset();
-    if (SYMBOLS >= 32) return data_t'({4'h0, 4'd6, 8'(11 * SYMBOLS / 16), 16'h8000});
+    if (SYMBOLS >= 32) return data_t'({4'h3, 4'd6, 8'(11 * SYMBOLS / 16), 16'h8000});
     return data_t'({4'h1, 4'd11, 8'(3 * SYMBOLS / 4), 16'h1000});
   endfunction
 
   function automatic data_t cdr_lock_reset();
-    return SYMBOLS >= 32 ? 32'h0000_0200 : 32'h0018_0100;
+    return SYMBOLS >= 32 ? 32'h0008_0200 : 32'h0018_0100;
   endfunction
 
   function automatic data_t cdr_ctrl_word(bit loop, int kp, int ki);
@@ -230,7 +231,7 @@ package fr_tb_pkg;
     rows.push_back('{FR_LEVEL, "LEVEL", LEVEL_RESET, 32'hFFFF_FFFF, 1'b0});
     rows.push_back('{FR_CDR_MANUAL, "CDR_MANUAL", 32'h0000_0000, 32'h0000_007F, 1'b0});
     rows.push_back('{FR_CDR_CTRL, "CDR_CTRL", cdr_ctrl_reset(), 32'h0000_0FF1, 1'b0});
-    rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h1FFF_FFFF, 1'b0});
+    rows.push_back('{FR_CDR_FD, "CDR_FD", cdr_fd_reset(), 32'h3FFF_FFFF, 1'b0});
     rows.push_back('{FR_CDR_LOCK, "CDR_LOCK", cdr_lock_reset(), 32'h003F_03FF, 1'b0});
     rows.push_back('{FR_AFE_LATENCY, "AFE_LATENCY", 32'h0000_0002, 32'h0000_000F, 1'b0});
     rows.push_back('{FR_CDR_PHASE, "CDR_PHASE", 32'h0, '0, 1'b1});

@@ -98,6 +98,4 @@ TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
 # ----------------------------------------------------------------------------
 # Known failures
 # ----------------------------------------------------------------------------
-# At 128 symbols the mistuned 1 + 0.6D start still sets off a rotation with
-# the clock recovery at its reset values (7 backward slips on seed 3)
-TB_KNOWN_FAIL := tb128/tb_adapt_pam4_mlse:3
+TB_KNOWN_FAIL :=
