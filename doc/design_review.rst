@@ -279,3 +279,53 @@ is kept below with what the design does about it and the test that shows it.
        code 0 (sections 3 and 4.3)
      - ``tb_slip_after_dp_reset`` and ``tb_slip_after_rst_n`` (``u`` taken to
        150 before the reset, then past 192, at AFE latencies 1, 2 and 8)
+
+4 Later changes
+===============
+
+Two later changes touched the architecture. The clock recovery gained guards
+against a mistuned eye and lost its acquisition gear, and the detector delay
+moved from flops into a RAM ring behind the RAM wrapper. The table below keeps
+the faults found in them, in testing and integration and by a review of the
+changed rules against the requirements and the specification.
+
+.. list-table:: Findings of the later changes
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - With every value adapting from a mistuned set and the vote on, the
+       integral of wrong decisions on closed words and votes from short
+       passages through a closed eye pump ``FREQ``, and the phase rotates
+       through tens of slips
+     - High
+     - ``KI_OPEN`` holds the integral on closed words and ``VOTE_WORDS``
+       lets only a long passage vote. At 128 symbols ``PAM4_ONLY`` keeps NRZ,
+       whose eye is open for a few words a passage, unguarded (section 6.6)
+     - ``tb_adapt_lock_plus`` and ``tb_adapt_lock_minus`` on 8 seeds, the
+       four convergence tests at the reset values with the slip count checked,
+       and the model sweep quoted in the README
+   * - L2
+     - The acquisition gear made acquisition slower in every measurement
+     - Low
+     - The gear and ``CDR_ACQ`` were removed
+     - ``tb_apb_errors`` (the freed address answers ``PSLVERR``)
+   * - L3
+     - From a random start state the row pointer of the detector ring holds
+       a row outside the RAM at the first edge, in reset, and the RAM reads it
+     - Low
+     - Both RAM ports stay idle in reset
+     - Every top-level test runs from a random start state, and the delay
+       proof takes the read data as live from the second step out of reset
+   * - L4
+     - A read of the ring that meets the write of the same row would take
+       the macro's collision behaviour
+     - Medium
+     - The ring has exactly 52 rows and reads the row that the write pointer
+       holds after the edge, which is never the row written at it
+     - ``a_read_misses_write`` and the delay proof (``make formal``)

@@ -19,7 +19,7 @@ symbol against a fixed-point C model.
                  |    | slips         z, d, e from the DFE                  counters   |
                  |    |                    |                                           |
  pi_code <-------| CDR: slip tracker <-- Mueller-Muller, loop filter, rotation vote,   |
- 7 bit           |      lock indicator, acquisition gear, manual mode                 |
+ 7 bit           |      lock indicator, manual mode                                   |
  apb_req/rsp <-->| REGS: shadow, CTRL.APPLY, one configuration struct ---------------->|
                  +--------------------------------------------------------------------+
 ```
@@ -34,12 +34,12 @@ The features below are built and tested in this release.
 | FFE | 128 parallel 8-tap filters, 8-bit signed taps, programmable cursor (0 to 7) and output shift, round half up, explicit 8-bit saturation with a count |
 | DFE | Four speculative decisions a symbol, two-stage Sklansky prefix of 4-to-4 maps with the carried decision of the previous word, PAM4 and NRZ |
 | MLSE | 4-state Viterbi on the residual channel 1 + aD with programmable `a`, eight sliding blocks of 16 symbols with 16 symbols of warm-up and 12 of look-ahead, one add-compare-select step a stage, 16-bit modulo path metrics with the spread bound asserted at every step, ties to the lowest state, two states in NRZ |
-| Detector delay and select | The DFE decisions delayed by the MLSE's 52 valid words, so the word's own `MODE.MLSE` switches detectors on a word boundary with no symbol lost or repeated |
+| Detector delay and select | The DFE decisions delayed by the MLSE's 52 valid words in a RAM ring behind the RAM wrapper (five 128 x 64 register-file macros at 128 symbols, flops at 16), so the word's own `MODE.MLSE` switches detectors on a word boundary with no symbol lost or repeated |
 | Decode | 1/(1+D) mod 4 precoding decode (mod 2 in NRZ) and Gray decode, each selectable |
 | Monitor | PRBS31 checker with self-seeding and reseed on bad words, saturating counters with an atomic snapshot |
 | Registers | APB4 with zero wait states except histogram reads, shadowed datapath settings moved by `CTRL.APPLY` onto one word boundary (adapted fields excepted), datapath reset |
 | Ingress slip stage | A forward slip drops the duplicated sample and valid for one clock when the buffer runs short, a backward slip is counted |
-| Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, lock indicator, acquisition gear, manual mode with takeover, slip tracker with the two-UI window |
+| Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, an integral held on closed words (`KI_OPEN`) and a vote only after a run of open words (`VOTE_WORDS`), both on by default (on PAM4 only at 128 symbols, `PAM4_ONLY`), lock indicator, manual mode with takeover, slip tracker with the two-UI window |
 | Adaptation | Sign-sign LMS on the seven non-cursor FFE taps (the first pre-cursor tap frozen while the loop is closed), `h1`, `a`, four level estimates that set the thresholds as midpoints, and the AGC gain, from one decimated sample a word at a rotating slot, 16-bit accumulators with programmable steps, the whole set landing at one edge, live values readable |
 | Eye histogram | 1,024 bins of 32 bits by decision and compensated sample, one sample a word, read-modify-write over three stages with a bypass against every write in flight, four 128 x 64 1R1W register-file macros behind the RAM wrapper, freeze, clear by an address walk, reads with one wait state |
 
@@ -54,16 +54,19 @@ the architecture is kept in `doc/design_review.rst`.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt` |
-| `test` | DFE, slip stage, MLSE, adaptation and histogram unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator and a set in the simulator |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator |
 | `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
-| `formal` | The DFE resolver and slip stage proofs at 4 symbols (outside CI) |
+| `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay@@ACS@@ |
+| `mutants` | 30 planted one-line RTL faults on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
+| `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
 
 The RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`. The C model and
 the testbench are in `dv/`, the register header for software is
@@ -77,8 +80,8 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 170 runs at 16 symbols, 69 at 128 and 11 in the simulator, all passing | `make test` |
-| Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation and histogram against references in their testbenches) | 17 runs, all passing | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | @@TB16@@ runs at 16 symbols, @@TB128@@ at 128 and 14 in the simulator, @@TBPASS@@ | `make test` |
+| Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), @@UNITPASS@@ | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
 | Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
 | Eye histogram of a noise-free slicer-mode run, read over APB | Every count inside its level's live threshold interval | `make test` (`tb_hist_eye`) |
@@ -87,15 +90,29 @@ Each figure below names the make target that measured it.
 | MLSE target, 8 seeds, 1 + 0.6D, SER 1e-4, fixed-point sliding-block MLSE against an unbounded double Viterbi | Loss -0.064 to 0.050 dB (target at most 0.5 dB) | `make test` (`fr_target_mlse`) |
 | Path-metric ties at the top level against a reference written in the testbench | 101,025 ties in 674,547 comparisons, 0 mismatches | `make test` (`tb_mlse_ties`) |
 | Mode switches under traffic (line code, detector, Gray, precoding) | Every switch bit-exact, detector switches without a PRBS error, relock within the bound of the specification (longest 6 words) | `make test` (`tb_mode_switch`) |
-| Lock target in the fixed-point model, 8 seeds at +-200 ppm, 20,000 clocks | 32 of 32 runs pass at 128 and 16 symbols | `make test` (`fr_target_lock`) |
+| Lock target in the fixed-point model, 8 seeds at +-200 ppm, 20,000 clocks | 32 of 32 runs pass at 128 and 16 symbols (latest lock at clock 950 at 128 and 1,119 at 16, RMS at most 0.0078 UI) | `make test` (`fr_target_lock`) |
+| Bring-up with the loop, the vote and every adapted value at their reset values, from a mistuned set and a random phase at +-200 ppm | 16 of 16 runs at 16 symbols lock and converge with no cycle slip after the first lock (largest error after lock 0.0079 to 0.0142 UI, RMS 0.0027 to 0.0037 UI), and the four convergence tests pass at the reset values with no slip at 16 and 128 symbols | `make test` (`tb_adapt_lock_plus`, `tb_adapt_lock_minus`, `tb_adapt_pam4` and the other three) |
+| The same bring-up in the model at 128 symbols, 4 modes, 8 seeds and 3 start phases at 0 ppm, and 4 modes and 8 seeds at +-200 ppm | 0 of 96 starts slip and 0 of 64 runs fail to hold lock | Loop simulation in the model, outside `make` |
+| `FREQ` saturation | Both limits (-2^19 and 2^19-1) reached and held in the RTL, bit-exact against the model | `make test` (`tb_freq_saturation`) |
+| Path-metric spread driven by the derivation of the bound (largest `a`, full-scale samples, one change of `a`) | Largest spread 8,395 against the bound of 12,288. One step can add at most 9,600, and only to a set already that far apart | `make test` (`tb_mlse_spread`) |
 | Loop latency from the code register through the AFE and back | 11 clocks to the newest samples of a word, 12 to the samples held in the alignment buffer | `make test` (`tb_loop_latency`) |
 | Symbols lost at +200 ppm, 128 symbols, 9,000 clocks after lock | 231 backward slips, each one symbol never sampled, 230 PRBS reseeds, 114,535 PRBS errors in 2,246,912 bits | `make test` (`tb_drift_loss`) |
 | Implementation loss against the double model at SER 1e-4, slicer mode, fixed ISI channel, 8 seeds | 0.111 to 0.160 dB (target at most 0.25 dB) | `make test` (`fr_target_loss`) |
 | Double model AWGN SER against PAM4 theory, 5 SNRs from 12 to 20 dB, 8 seeds | 40 of 40 points within 4 binomial sigma | `make test` (`fr_target_ser`) |
 | DFE resolver equals the serial recurrence at 4 symbols | Proved by k-induction (depth 4) for three splits of the prefix levels | `make formal` |
 | Slip stage neither loses nor duplicates a sample at 4 symbols | Proved by k-induction (depth 8), with a cover task that reaches drops, gaps, bubbles and a second release | `make formal` |
-| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,186,079 cells (818,170 in the MLSE), worst register-endpoint slack 101 ps (`fr_ffe`), MLSE 161 ps, layout estimate 21 ps | `make synth` |
-| Synthesis at 16 symbols, same corner and clock | 175,435 cells, worst slack 127 ps (`fr_cdr`), layout estimate 152 ps | `make synth SYNTH_SIZE=16` |
+| Slip flags of the whole ingress (valid, drop, forward and backward slip) at 4 symbols | Proved by k-induction (depth 6), with a cover task that reaches a second drop and a drop after a second release | `make formal` |
+| Histogram counts every sample exactly once through every hazard pattern and clear, with saturation | Proved by k-induction at 2 RAM words (depth 8), at 4 words (depth 4) and with 2-bit counts (depth 12), with a cover task that reaches saturation and every hazard pattern | `make formal` |
+| Detector delay neither loses nor duplicates a word and delivers it 52 valid words later | Proved by k-induction (depth 3) at its real depth, at the 16-symbol width on flops and the 128-symbol width on the macro model | `make formal` |
+| One MLSE add-compare-select step keeps the path metrics inside the 12,288 spread bound, selects the true survivors and orders the metrics as their true values | Proved at full width in 19 tasks, each a complete check of the one step with its inputs free, with a cover task and nine planted faults caught | `make formal` |
+| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | @@COVERAGE@@ | `make coverage` |
+| Mutation test, 30 planted one-line RTL faults (15 control, 15 datapath) | 28 killed by their tests and 2 waived as reset values that no word reads | `make mutants` |
+| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | @@SYNTH128@@ | `make synth` |
+| Synthesis at 16 symbols, same corner and clock | @@SYNTH16@@ | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
+| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | @@PNR@@ | `make pnr` |
+| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | @@EQUIV@@ | `make pnr` |
+| Synthesized 16-symbol netlist in the simulator from unknown state | @@GATE@@ | `make pnr` |
+| CI run of `make lint test elab coverage formal mutants` on a clean clone | @@CI@@ | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -106,26 +123,30 @@ missed target and every known weakness, one line each.
 
 | Item | Kind | Reason |
 |---|---|---|
-| No symbol lost across interpolator wraps | Missed requirement | At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
+| No symbol lost across interpolator wraps | Missed requirement | The stated rates and ports conflict. At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
 | Symbols during acquisition | Weakness | Before lock the sampling phase rotates past half a UI without a slip, so symbols are skipped or repeated (16 and 10 in `tb_drift_loss` at 128 symbols). At 16 symbols the slower pull-in can also cross the slip window for some channel delays (loop simulation) |
-| Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that |
+| Bring-up from a mistuned set at 128 symbols | Weakness | The guards (`KI_OPEN`, `VOTE_WORDS` 8 on PAM4) remove the phase rotation in every start of the tests and of the model sweep, but a wider model sweep of 64 further starts found one PAM4 MLSE start (seed 10, start phase 0.7, 0 ppm) with 2 backward slips, from long passages that vote while the eye is still mistuned. No `VOTE_WORDS` value from 6 to 12 removes it |
+| Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
-| Acquisition gear | Weakness | It made acquisition slower in the loop simulation, so `CDR_ACQ.CLOCKS` resets to 0 (off) |
-| Layout-estimate margin at 128 symbols | Weakness | Every unit keeps at least 101 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 21 ps on the whole build, and an add-compare-select step of the MLSE synthesized alone kept 11 ps by that estimate |
-| MLSE unit testbench in the simulator | Failing test, outside `make test` | A short run matches every decision but exits 1 on the `a_shift` assertion of `fr_mlse_line`, which Verilator passes. The cause is not found. The top-level MLSE tests pass in the simulator |
-| MLSE spread bound | Weakness | The assertion of the 12288 bound is checked at every step, but no test drives the spread near it (largest seen 9,519 in the model's self-test, 5,001 in `tb_mlse_ties`) |
+| Timing margin at 128 symbols | Weakness | @@MARGIN128@@ |
+| MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
+| MLSE proof | Weakness | The proof covers one step of `fr_mlse_acs`. How `fr_mlse_block` forms the inputs of a step is checked in simulation by `a_step_bound` |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
-| Detector delay | Weakness | The 52 words of decisions are held in 14,000 flops that all change on every valid word. A RAM behind the wrapper would cost less power |
 | DFE threshold lead | Weakness | The DFE forms each word's thresholds from the settings that the FFE shows a clock ahead of the word. An assertion checks that the two agree, and nothing proves it |
 | Slips after resets | Weakness | `tb_slip_after_dp_reset` and `tb_slip_after_rst_n` take the unwrapped phase above 127 and across 192 by manual code steps, not by a slow transmitter under the loop |
-| Unit testbenches in the simulator | Not in `make test` | The adaptation and histogram unit testbenches passed in the simulator when run by hand, and `make test` runs them in Verilator only |
-| Slip proof | Weakness | The proof covers the alignment submodule, and the slip flags of `fr_ingress` are checked in simulation |
-| `coverage`, `mutants` and `pnr` targets | Not built | Every unit now runs at the top level, and these targets come next. `make pnr` is planned at 16 symbols from the same configuration and constraints as `make synth` |
-| Adaptation with the rotation vote | Weakness | With the vote on, adaptation from a mistuned set on 1 + 0.6D rotated the phase through 26 to 59 backward slips (identically in the model and the RTL), so the convergence tests run with `CDR_FD.FD_STEP` at 0 |
-| Histogram counter saturation | Not tested at the top level | 2^32 samples are out of reach in simulation. The histogram unit testbench preloads counts near the limit through the macro model |
-| Histogram macro model | Weakness | The register-file macro's simulation model is written from its Liberty pins. Old data on a read-write collision and an unknown output while `ren_in` is low are assumptions, and the Liberty file holds one typical characterization only |
+| Histogram counter saturation | Not reached at the top level | 2^32 samples are out of reach in simulation. Saturation is proved by `make formal` at 2 and 4 RAM words, and the histogram unit testbench preloads counts near the limit through the macro model |
+| Histogram proof size | Weakness | The proof holds at most 4 RAM words behind the flop mapping. The product's 128 words and the macro bank logic are checked in simulation only |
+| Counter saturation at the shipped widths | Weakness | The 32- and 48-bit counters saturate only in `tb_counters`, at 8 and 10 bits |
+| Histogram macro model | Weakness | The register-file macro's simulation model is written from its Liberty pins. Old data on a read-write collision and an unknown output while `ren_in` is low are assumptions, and the Liberty file holds one typical characterization only. The detector delay relies on neither, because it reads every clock out of reset and never reads the row it writes |
 | Adaptation convergence tolerances | Weakness | Convergence at the top level is checked within tolerances set from the channel's construction (taps 3, `h1` and `a` 5, AGC 5, levels 4), and the bit-exact comparison with the model carries the rest |
-| Unit checks of ingress trim, FFE, decoder, PRBS checker, clock recovery and registers | Weakness | These units are checked by the top-level tests against the model. Only the DFE resolver, the slip stage, the MLSE, the adaptation and the histogram have testbenches of their own in the project |
+| Clock recovery checks | Weakness | The clock recovery is checked only against the model. Trim, order, alignment, slips, FFE, DFE, decode, the PRBS checker and the register access rules are also checked at the top level against values computed in the testbench from the specification |
+| `BAD_WORDS` written during a run of bad words | Weakness | The outcome is not specified, and the tests change it only together with a reseed |
 | DFE proof | Weakness | The proof covers `fr_dfe_resolver` alone, and the rest of `fr_dfe` is checked in simulation |
 | Model self-test | Weakness | `fr_target_selftest` checks the model against its own reading of the specification. The model is checked against the RTL by the top-level tests |
-| Jitter, ppm and fractional-phase sampling in the channel model | Weakness | Used only lightly in this release (the ISI scenario carries 0.02 UI of sinusoidal jitter) |
+| Jitter, ppm and fractional-phase sampling in the channel model | Weakness | Used only lightly (the ISI scenario carries 0.02 UI of sinusoidal jitter) |
+| Coverage at 128 symbols | Weakness | The 128-symbol top level runs without coverage, because coverage made its runs about 2.7 times slower. Its units are measured at 128 symbols in their unit testbenches |
+| Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
+| Mutants 1 and 12 | Waived | Each changes only a reset value that no word reads. Neither is proved equivalent, because the equivalence proof of mutant 1 had not finished after 13 minutes |
+| Mutant draw | Weakness | The lines were drawn once on an earlier revision of the RTL and are followed to the present RTL by their text (`doc/mutants.rst`) |
+| Equivalence control rule | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
+| CI time on two cores | Not measured | The clean-clone run under two cores was started, but with the other work of the session on the machine it could not finish in the time left, so it was stopped. @@TWOCORE@@ |
