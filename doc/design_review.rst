@@ -329,3 +329,49 @@ changed rules against the requirements and the specification.
      - The ring has exactly 52 rows and reads the row that the write pointer
        holds after the edge, which is never the row written at it
      - ``a_read_misses_write`` and the delay proof (``make formal``)
+   * - L5
+     - With ``PAM4_ONLY`` set, an APPLY that switches between PAM4 and NRZ
+       moves the guards at once, while the next 11 loop updates still judge
+       words of the old line code, so a short PAM4 passage can vote or an NRZ
+       word can be held from the integral
+     - Medium
+     - None in this release. The guard follows the active mode, as section
+       6.6 states, and the model does the same. Carrying each word's line
+       code with its detector sum would remove it
+     - Listed in the known issues. ``tb_mode_switch`` checks the loop
+       bit-exact against the model across line-code switches
+   * - L6
+     - The bring-up text gave a passage of at least 17 words at 16 symbols,
+       while ``VOTE_WORDS`` resets to 24 there
+     - Medium
+     - The figure was removed, and the text now says that the loop still
+       pulls in at 200 ppm at 16 symbols with these values
+     - ``fr_target_lock``, ``tb_adapt_lock_plus`` and
+       ``tb_adapt_lock_minus`` (NRZ among their seeds)
+   * - L7
+     - The two bring-up writes of ``CDR_MANUAL`` made during a datapath
+       reset act as one step of 64, which reads as -64 and puts ``u`` on the
+       floor of the slip window
+     - Medium
+     - Section 6.6 now says that both writes must land out of reset, the
+       second after the first has acted
+     - ``tb_lock_plus`` and ``tb_lock_minus`` make the writes in that order
+   * - L8
+     - The frequency scale of one code a clock was given for 128 symbols
+       only, and the effect of ``VOTE_WORDS`` at or above ``LOCK_WORDS``, or
+       of a ``LOCK_WORDS`` raised during a passage, was not stated
+     - Low
+     - Both are given in section 6.6
+     - ``tb_cdr_registers`` (random ``CDR_LOCK`` writes under traffic,
+       bit-exact against the model)
+   * - L9
+     - Five rules are not written down: a ``CLOSE_WORDS`` lowered below the
+       running closed count, the exit sign at ``CLOSE_WORDS`` of 1, the
+       ``CDR_FREQ`` and ``CDR_LOCKED`` read at the edge after ``DP_RESET`` is
+       set, the edge of the first update after a release, and whether the
+       vote state runs with ``FD_STEP`` at 0
+     - Low
+     - Open. The model and the RTL agree on each, bit for bit, but the
+       specification does not say
+     - ``tb_cdr_registers``, ``tb_close_words`` and ``tb_cdr_reset``,
+       against the model

@@ -386,7 +386,7 @@ the word whose newest ADC word was captured at edge ``t`` (``LOOP_LATENCY``).
 Loop filter. ``PHASE`` is a 16-bit register with 9 fraction bits in codes, and
 ``pi_code`` is ``PHASE[15:9]`` with no further flop. ``FREQ`` is a 20-bit two's
 complement register with 16 fraction bits in codes per clock (one code a clock
-is 61.0 ppm), saturating at -2^19 and 2^19-1. At every edge at which the
+is 61.0 ppm at 128 symbols and 488 ppm at 16), saturating at -2^19 and 2^19-1. At every edge at which the
 datapath is out of reset and ``CDR_CTRL.LOOP`` is 1, with arithmetic shifts,
 sign-extended terms and ``FREQ`` as it stood before the edge,
 
@@ -447,12 +447,17 @@ otherwise, gives ``vote`` = +1 when
 ``EXIT_NEG`` is 1. Every other edge has ``vote`` = 0. The vote enters the
 ``FREQ`` update of the same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
 with the current ``LOCK_WORDS``, so a lower ``LOCK_WORDS`` written while locked
-keeps the bit.
+keeps the bit. A ``VOTE_WORDS`` at or above ``LOCK_WORDS`` turns the vote off on
+a guarded line, and a ``LOCK_WORDS`` raised while a passage runs lets that
+passage vote if it closes below the new value.
 
 Bring-up. The loop should take over from an unwrapped phase near the middle
 of the slip window, because acquisition can move the code by up to about 100
 steps before it settles. After ``rst_n`` (``u`` = 0), writing ``CDR_MANUAL``
-with 32 and then 64 moves ``u`` to 64 without a slip.
+with 32 and then 64 moves ``u`` to 64 without a slip. Both writes must land
+after the datapath has left reset, the second after the first has acted,
+because manual updates are made only out of reset and a single step of 64
+reads as -64 and puts ``u`` on the floor of the window.
 
 Resets. ``rst_n`` clears every register of the loop. A datapath reset holds
 ``PHASE`` and clears ``FREQ``, the vote state and the detector history.
@@ -483,8 +488,9 @@ mistuned sets of the convergence tests at 0 ppm, either effect alone put
 ``FREQ`` far enough off to rotate the phase through dozens of slips. At 16
 symbols the loop therefore resets to ``KI_OPEN`` = 1, ``VOTE_WORDS`` = 24 and
 ``FD_STEP`` = 0x1000, which moves ``FREQ`` by the same 30.5 ppm a vote as
-0x8000 does at 128 symbols. A rotation at 200 ppm keeps the eye open for 17
-words or more a passage at that size. At 128 symbols PAM4 needs both guards,
+0x8000 does at 128 symbols. With these values the loop still pulls in at
+200 ppm at 16 symbols, in PAM4 and in NRZ, in the loop simulation and the
+tests. At 128 symbols PAM4 needs both guards,
 because a PAM4 MLSE start rotated with either one alone, and ``VOTE_WORDS``
 resets to 8 there. In the model, 4 still let PAM4 MLSE starts rotate and 16
 lost the PAM4 pull-in at 200 ppm. An NRZ rotation at 200 ppm can pass the eye

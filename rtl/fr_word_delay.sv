@@ -63,7 +63,8 @@ module fr_word_delay #(
   // --------------------------------------------------------------------------
   // Read on every clock out of reset, bubbles included, because the register
   // file macro gives unknown data after a clock without a read. Both ports
-  // stay idle in reset, where the row pointer may not yet hold a row.
+  // stay idle in reset, so that no row is read before the pointer has taken
+  // its reset value.
   logic [WIDTH-1:0] ring_data;
 
   fr_ram_1r1w #(

@@ -126,6 +126,8 @@ missed target and every known weakness, one line each.
 | No symbol lost across interpolator wraps | Missed requirement | The stated rates and ports conflict. At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
 | Symbols during acquisition | Weakness | Before lock the sampling phase rotates past half a UI without a slip, so symbols are skipped or repeated (16 and 10 in `tb_drift_loss` at 128 symbols). At 16 symbols the slower pull-in can also cross the slip window for some channel delays (loop simulation) |
 | Bring-up from a mistuned set at 128 symbols | Weakness | The guards (`KI_OPEN`, `VOTE_WORDS` 8 on PAM4) remove the phase rotation in every start of the tests and of the model sweep, but a wider model sweep of 64 further starts found one PAM4 MLSE start (seed 10, start phase 0.7, 0 ppm) with 2 backward slips, from long passages that vote while the eye is still mistuned. No `VOTE_WORDS` value from 6 to 12 removes it |
+| Loop guards after a line-code switch | Weakness | With `PAM4_ONLY` set the guards follow the active mode, so for 11 loop updates after an APPLY between PAM4 and NRZ the words of the old line code are judged by the new line code's guards |
+| Clock recovery rules not written down | Weakness | Five edge cases of the vote and the datapath reset (listed in `doc/design_review.rst`, finding L9) are fixed by the RTL and the model, which agree, but not by the specification |
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Timing margin at 128 symbols | Weakness | @@MARGIN128@@ |
