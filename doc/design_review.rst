@@ -338,8 +338,8 @@ changed rules against the requirements and the specification.
      - None in this release. The guard follows the active mode, as section
        6.6 states, and the model does the same. Carrying each word's line
        code with its detector sum would remove it
-     - Listed in the known issues. ``tb_mode_switch`` checks the loop
-       bit-exact against the model across line-code switches
+     - Listed in the known issues. No test switches the line code while the
+       loop runs
    * - L6
      - The bring-up text gave a passage of at least 17 words at 16 symbols,
        while ``VOTE_WORDS`` resets to 24 there
