@@ -22,13 +22,14 @@ and the detector delay is reported with the top-level glue. The worst slack
 of a unit is taken over the register endpoints that it holds, timed with ideal
 clocks and with wires estimated from fan-out. The synthesis tool also gives a
 worst slack from its own layout estimate, which includes the clock tree and
-port buffers. No layout has been run.
+port buffers. The 16-symbol build is laid out by ``make pnr`` (section 4).
 
 2 Results
 =========
 
 The tables below give the figures that ``make synth`` printed for this
-release at each size.
+release at 128 symbols, and that the synthesis step of ``make pnr`` (the same
+script as ``make synth SYNTH_SIZE=16``) printed at 16 symbols.
 
 .. list-table:: Synthesis at 128 symbols, slow corner, 2409 ps
    :header-rows: 1
@@ -37,45 +38,45 @@ release at each size.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,331
-     - 335
+     - 5,302
+     - 402
    * - ``fr_ingress``
-     - 60,970
-     - 276
+     - 61,089
+     - 284
    * - ``fr_ffe``
-     - 180,472
-     - 267
+     - 189,243
+     - 269
    * - ``fr_dfe``
-     - 54,850
-     - 491
+     - 54,973
+     - 457
    * - ``fr_decode``
-     - 2,069
-     - 1,495
+     - 2,070
+     - 1,403
    * - ``fr_prbs_check``
-     - 2,156
-     - 438
+     - 2,139
+     - 521
    * - ``fr_cdr``
-     - 22,572
-     - 0
+     - 22,595
+     - 307
    * - ``fr_mlse``
-     - 817,252
-     - 148
+     - 818,762
+     - 195
    * - ``fr_adapt``
-     - 7,181
-     - 468
+     - 7,367
+     - 515
    * - ``fr_hist``
-     - 1,904
-     - 290
+     - 2,047
+     - 443
    * - Top-level glue and detector delay
-     - 514
-     - 476
+     - 548
+     - 478
    * - Total
-     - 1,155,271
-     - 0
+     - 1,166,135
+     - 195
 
-The layout estimate gave a worst slack of 27 ps at 128 symbols, and the run
-took 1,156 s on two threads. The glue holds the five register file macros of
-the detector delay.
+The layout estimate gave a worst slack of 64 ps at 128 symbols, and the run
+took 390 s on two threads. The glue holds the five register file macros of
+the detector delay, so the build carries nine macros in all.
 
 .. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
    :header-rows: 1
@@ -84,45 +85,46 @@ the detector delay.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,449
-     - 418
+     - 5,318
+     - 201
    * - ``fr_ingress``
-     - 11,753
-     - 41
+     - 11,749
+     - 218
    * - ``fr_ffe``
-     - 23,389
-     - 132
+     - 23,458
+     - 192
    * - ``fr_dfe``
-     - 7,364
-     - 1,057
+     - 7,400
+     - 908
    * - ``fr_decode``
-     - 262
-     - 1,387
+     - 270
+     - 1,382
    * - ``fr_prbs_check``
-     - 648
-     - 739
+     - 656
+     - 911
    * - ``fr_cdr``
-     - 3,516
-     - 77
+     - 3,439
+     - 242
    * - ``fr_mlse``
-     - 112,385
-     - 277
+     - 112,572
+     - 288
    * - ``fr_adapt``
-     - 4,166
-     - 469
+     - 4,165
+     - 455
    * - ``fr_hist``
-     - 1,135
-     - 562
+     - 1,222
+     - 515
    * - Top-level glue and detector delay
-     - 7,953
-     - 437
+     - 8,246
+     - 419
    * - Total
-     - 178,020
-     - 41
+     - 178,495
+     - 192
 
-The layout estimate gave a worst slack of 98 ps at 16 symbols, and the run
-took 178 s on two threads. The detector delay is held in flops at this size. The MLSE has one block at this size against eight at 128 symbols,
-so it keeps 14 percent of its cells.
+The layout estimate gave a worst slack of 39 ps at 16 symbols, and the run
+took 53 s on four threads. The detector delay is held in flops at this size,
+and the four histogram macros are the only macros. The MLSE has one block at
+this size against eight at 128 symbols.
 
 3 Timing fixes
 ==============
@@ -160,4 +162,4 @@ each was fixed in the RTL with no change of latency.
 
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
-units. The MLSE keeps only 21 ps by the layout estimate at 128 symbols.
+units. The layout estimate of the whole 128-symbol build leaves 64 ps.

@@ -107,8 +107,8 @@ Each figure below names the make target that measured it.
 | One MLSE add-compare-select step keeps the path metrics inside the 12,288 spread bound, selects the true survivors and orders the metrics as their true values | Proved at full width in 19 tasks, each a complete check of the one step with its inputs free, with a cover task and nine planted faults caught | `make formal` |
 | Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | @@COVERAGE@@ | `make coverage` |
 | Mutation test, 30 planted one-line RTL faults (15 control, 15 datapath) | 28 killed by their tests and 2 waived as reset values that no word reads | `make mutants` |
-| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | @@SYNTH128@@ | `make synth` |
-| Synthesis at 16 symbols, same corner and clock | @@SYNTH16@@ | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
+| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,166,135 cells (818,762 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 195 ps (`fr_mlse`), layout estimate 64 ps | `make synth` |
+| Synthesis at 16 symbols, same corner and clock | 178,495 cells and 4 macros, worst register-endpoint slack 192 ps (`fr_ffe`), layout estimate 39 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | @@PNR@@ | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | @@EQUIV@@ | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | @@GATE@@ | `make pnr` |
@@ -130,7 +130,7 @@ missed target and every known weakness, one line each.
 | Clock recovery rules not written down | Weakness | Five edge cases of the vote and the datapath reset (listed in `doc/design_review.rst`, finding L9) are fixed by the RTL and the model, which agree, but not by the specification |
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
-| Timing margin at 128 symbols | Weakness | @@MARGIN128@@ |
+| Timing margin at 128 symbols | Weakness | Every unit keeps at least 195 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 64 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
 | MLSE proof | Weakness | The proof covers one step of `fr_mlse_acs`. How `fr_mlse_block` forms the inputs of a step is checked in simulation by `a_step_bound` |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
