@@ -126,7 +126,43 @@ took 53 s on four threads. The detector delay is held in flops at this size,
 and the four histogram macros are the only macros. The MLSE has one block at
 this size against eight at 128 symbols.
 
-3 Timing fixes
+3 Layout
+========
+
+``make pnr`` takes the 16-symbol build whole through synthesis and then
+through the OpenROAD flow scripts on ASAP7, from ``syn/config.mk`` and the
+same constraints as ``make synth``, at the WC and BC corners. The four
+histogram register files are placed in one column at the left edge of the
+core with their pins towards it (``syn/macros.tcl``), because the flow's own
+macro placement left a channel that the router could not clear. The reset
+nets are timed from placement on. A script (``syn/check_layout.py``) reads
+the flow's reports and fails on any miss or on a report it cannot read.
+
+The table below gives the figures that the check printed for this release.
+
+.. list-table:: Layout of the 16-symbol build
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, without taps and fillers
+     - 192,593, of which 4 are macros
+   * - Cell area and core area
+     - 28,075 um2 and 53,741 um2 (52.2 percent)
+   * - Signal nets and unrouted nets
+     - 212,817 and 0
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC and BC
+     - 749.1 ps and 1,119.4 ps
+   * - Worst hold slack, WC and BC
+     - 51.6 ps and 18.9 ps
+   * - Flow run time
+     - 6.4 min on four cores
+
+@@EQUIVDOC@@
+
+4 Timing fixes
 ==============
 
 The paths below failed or came close in earlier runs of ``make synth``, and

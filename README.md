@@ -63,7 +63,7 @@ make lint test elab coverage formal mutants
 | `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator |
 | `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
-| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay@@ACS@@ |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay and one MLSE add-compare-select step |
 | `mutants` | 30 planted one-line RTL faults on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 | `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
@@ -109,7 +109,7 @@ Each figure below names the make target that measured it.
 | Mutation test, 30 planted one-line RTL faults (15 control, 15 datapath) | 28 killed by their tests and 2 waived as reset values that no word reads | `make mutants` |
 | Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,166,135 cells (818,762 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 195 ps (`fr_mlse`), layout estimate 64 ps | `make synth` |
 | Synthesis at 16 symbols, same corner and clock | 178,495 cells and 4 macros, worst register-endpoint slack 192 ps (`fr_ffe`), layout estimate 39 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
-| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | @@PNR@@ | `make pnr` |
+| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 192,593 cells (4 macros), 28,075 um2 of cells in a 53,741 um2 core (52.2%), every net routed, 0 router DRC violations, worst setup slack 749.1 ps at WC and 1,119.4 ps at BC, worst hold slack 51.6 ps at WC and 18.9 ps at BC, 6.4 min on four cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | @@EQUIV@@ | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | @@GATE@@ | `make pnr` |
 | CI run of `make lint test elab coverage formal mutants` on a clean clone | @@CI@@ | `.ci/run` |
