@@ -9,6 +9,11 @@ module fr_mlse_acs
     parameter int WEIGHT_W = SAMPLE_W + 4,
     parameter int HALF_STATES = MLSE_STATES / 2
 ) (
+`ifndef SYNTHESIS
+    // Read by the assertions only
+    input  logic                                                   rst_n,
+    input  logic                                                   in_checked,
+`endif
     input  logic                                                   clk,
     input  logic                                                   in_valid,
     input  logic        [MLSE_STATES-1:0][   METRIC_W-1:0]         in_metric,
@@ -114,7 +119,8 @@ module fr_mlse_acs
   endfunction
 
   a_nrz_predecessors :
-  assert property (@(posedge clk) in_valid && in_previous_nrz |-> selects_in_nrz_set(select_next));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_previous_nrz |->
+      selects_in_nrz_set(select_next));
 
   // A stored metric carries 8 * l(x) * y of its observation on top of its
   // path metric, so a set inside the spread bound is stored within this span
@@ -160,8 +166,11 @@ module fr_mlse_acs
     end
   endfunction
 
+  // Checked once the step holds a word taken after reset, because the unreset
+  // metrics, source terms and squares hold no trellis state before that
   a_compare_exact :
-  assert property (@(posedge clk) in_valid && stored_within() |-> compares_exact());
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_checked && stored_within()
+      |-> compares_exact());
 `endif
 
 endmodule

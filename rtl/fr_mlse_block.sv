@@ -88,8 +88,16 @@ module fr_mlse_block
     assign step_metric[step] = metric[step-1];
   end
 
+`ifndef SYNTHESIS
+  logic [MLSE_STEPS-1:0] step_checked;
+`endif
+
   for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_step
     fr_mlse_acs u_acs (
+`ifndef SYNTHESIS
+        .rst_n           (rst_n),
+        .in_checked      (step_checked[step]),
+`endif
         .clk             (clk),
         .in_valid        (in_valid),
         .in_metric       (step_metric[step]),
@@ -252,22 +260,35 @@ module fr_mlse_block
 
   // One step takes a set inside the bound to a set inside the bound. Every
   // block starts with all path metrics at 0, so this holds for every step.
+  // A step forms a word one valid word before its output holds it, so its
+  // inputs hold only words taken after reset from one word short of the fill
   for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_step_check
     localparam int BEFORE = (step == 0) ? 0 : step - 1;
 
     sample_t before_sample;
     logic    stepping;
+    logic    stepped;
     int      spread_before;
     int      spread_after;
 
-    assign before_sample = (step == 0) ? initial_sample : checked_sample[BEFORE];
-    assign stepping      = in_valid && filled >= FILL_WORDS + step;
-    assign spread_before = spread(step_metric[step], before_sample, in_previous_nrz[step]);
-    assign spread_after  = spread(metric[step], checked_sample[step], checked_nrz[step]);
+    assign step_checked[step] = filled >= FILL_WORDS - 1 + step;
+    assign before_sample      = (step == 0) ? initial_sample : checked_sample[BEFORE];
+    assign stepping           = in_valid && step_checked[step];
+    assign spread_before      = spread(step_metric[step], before_sample, in_previous_nrz[step]);
+    assign spread_after       = spread(metric[step], checked_sample[step], checked_nrz[step]);
+
+    // The antecedent is held in a reset register, so that no attempt started
+    // before a reset is checked after it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stepped <= 1'b0;
+      end else begin
+        stepped <= stepping && spread_before <= SPREAD_BOUND;
+      end
+    end
 
     a_step_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) stepping && spread_before <= SPREAD_BOUND
-        |=> spread_after <= SPREAD_BOUND);
+    assert property (@(posedge clk) disable iff (!rst_n) stepped |-> spread_after <= SPREAD_BOUND);
   end
 
   a_final_spread :
@@ -276,7 +297,7 @@ module fr_mlse_block
   ) <= SPREAD_BOUND);
 
   a_best_in_set :
-  assert property (@(posedge clk) in_final_nrz |-> best_next inside {2'd0, 2'd3});
+  assert property (@(posedge clk) disable iff (!rst_n) in_final_nrz |-> best_next inside {2'd0, 2'd3});
 `endif
 
 endmodule
