@@ -111,7 +111,7 @@ Each figure below names the make target that measured it.
 | Synthesis at 16 symbols, same corner and clock | 178,495 cells and 4 macros, worst register-endpoint slack 192 ps (`fr_ffe`), layout estimate 39 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 192,593 cells (4 macros), 28,075 um2 of cells in a 53,741 um2 core (52.2%), every net routed, 0 router DRC violations, worst setup slack 749.1 ps at WC and 1,119.4 ps at BC, worst hold slack 51.6 ps at WC and 18.9 ps at BC, 6.4 min on four cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | @@EQUIV@@ | `make pnr` |
-| Synthesized 16-symbol netlist in the simulator from unknown state | @@GATE@@ | `make pnr` |
+| Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
 | CI run of `make lint test elab coverage formal mutants` on a clean clone | @@CI@@ | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
