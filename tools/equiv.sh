@@ -41,6 +41,11 @@ fi
 # The control rule stops on u_dp_reset.chain[1], the datapath reset
 # synchronizer, for which it finds no partner of its own in the reference, so
 # the rule is turned off. Pulses on clocks and clears then go unchecked.
+#
+# Both designs start from two clocks of reset, and an x of the reference may
+# take any value. The only x is the read of the word delay's 52-row flop array
+# past its last row, which the reset row pointer never reaches. Without these
+# the check relates no registers and ends without an answer.
 quoted=()
 for library in "${libraries[@]}"; do
   quoted+=("'$library'")
@@ -55,9 +60,11 @@ verilog_design1_top: 'fr_top'
 verilog_design2_top: 'fr_top'
 liberty_files: [$liberty_list]
 mode: replace
-golden_x: free
+golden_x: dont_care
 coarse_cells: true
 clock: ['clk']
+reset: {rst_n: 0}
+reset_cycles: 2
 hints: ['$stages']
 control_rule: off
 threads: $threads
