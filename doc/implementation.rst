@@ -160,7 +160,11 @@ The table below gives the figures that the check printed for this release.
    * - Flow run time
      - 6.4 min on four cores
 
-@@EQUIVDOC@@
+The equivalence check proves the synthesized and the routed netlist equal to
+the RTL from reset (``make pnr``), in 2 min 44 s and 5 min 29 s on four
+threads. The synthesized netlist also passes a locked slicer-mode run against
+the model in the simulator, and from unknown state it leaves reset with every
+control output and every readable register known.
 
 4 Timing fixes
 ==============

@@ -80,7 +80,7 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | @@TB16@@ runs at 16 symbols, @@TB128@@ at 128 and 14 in the simulator, @@TBPASS@@ | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 216 runs at 16 symbols, 79 at 128 and 14 in the simulator, @@TBPASS@@ | `make test` |
 | Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), @@UNITPASS@@ | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
 | Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
@@ -110,7 +110,7 @@ Each figure below names the make target that measured it.
 | Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,166,135 cells (818,762 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 195 ps (`fr_mlse`), layout estimate 64 ps | `make synth` |
 | Synthesis at 16 symbols, same corner and clock | 178,495 cells and 4 macros, worst register-endpoint slack 192 ps (`fr_ffe`), layout estimate 39 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 192,593 cells (4 macros), 28,075 um2 of cells in a 53,741 um2 core (52.2%), every net routed, 0 router DRC violations, worst setup slack 749.1 ps at WC and 1,119.4 ps at BC, worst hold slack 51.6 ps at WC and 18.9 ps at BC, 6.4 min on four cores | `make pnr` |
-| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | @@EQUIV@@ | `make pnr` |
+| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in 2 min 44 s and the routed one in 5 min 29 s on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
 | CI run of `make lint test elab coverage formal mutants` on a clean clone | @@CI@@ | `.ci/run` |
 
@@ -150,5 +150,5 @@ missed target and every known weakness, one line each.
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
 | Mutants 1 and 12 | Waived | Each changes only a reset value that no word reads. Neither is proved equivalent, because the equivalence proof of mutant 1 had not finished after 13 minutes |
 | Mutant draw | Weakness | The lines were drawn once on an earlier revision of the RTL and are followed to the present RTL by their text (`doc/mutants.rst`) |
-| Equivalence control rule | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
+| Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
 | CI time on two cores | Not measured | The clean-clone run under two cores was started, but with the other work of the session on the machine it could not finish in the time left, so it was stopped. @@TWOCORE@@ |
