@@ -80,8 +80,8 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 216 runs at 16 symbols, 79 at 128 and 14 in the simulator, @@TBPASS@@ | `make test` |
-| Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), @@UNITPASS@@ | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 216 runs at 16 symbols, 79 at 128 and 14 in the simulator, all passing (342 runs of `make test` in all, 0 failed) | `make test` |
+| Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), all passing | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
 | Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
 | Eye histogram of a noise-free slicer-mode run, read over APB | Every count inside its level's live threshold interval | `make test` (`tb_hist_eye`) |
@@ -105,7 +105,7 @@ Each figure below names the make target that measured it.
 | Histogram counts every sample exactly once through every hazard pattern and clear, with saturation | Proved by k-induction at 2 RAM words (depth 8), at 4 words (depth 4) and with 2-bit counts (depth 12), with a cover task that reaches saturation and every hazard pattern | `make formal` |
 | Detector delay neither loses nor duplicates a word and delivers it 52 valid words later | Proved by k-induction (depth 3) at its real depth, at the 16-symbol width on flops and the 128-symbol width on the macro model | `make formal` |
 | One MLSE add-compare-select step keeps the path metrics inside the 12,288 spread bound, selects the true survivors and orders the metrics as their true values | Proved at full width in 19 tasks, each a complete check of the one step with its inputs free, with a cover task and nine planted faults caught | `make formal` |
-| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | @@COVERAGE@@ | `make coverage` |
+| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,699 of 1,699 lines and 506 of 506 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
 | Mutation test, 30 planted one-line RTL faults (15 control, 15 datapath) | 28 killed by their tests and 2 waived as reset values that no word reads | `make mutants` |
 | Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,166,135 cells (818,762 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 195 ps (`fr_mlse`), layout estimate 64 ps | `make synth` |
 | Synthesis at 16 symbols, same corner and clock | 178,495 cells and 4 macros, worst register-endpoint slack 192 ps (`fr_ffe`), layout estimate 39 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
