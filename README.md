@@ -112,7 +112,7 @@ Each figure below names the make target that measured it.
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 192,593 cells (4 macros), 28,075 um2 of cells in a 53,741 um2 core (52.2%), every net routed, 0 router DRC violations, worst setup slack 749.1 ps at WC and 1,119.4 ps at BC, worst hold slack 51.6 ps at WC and 18.9 ps at BC, 6.4 min on four cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in 2 min 44 s and the routed one in 5 min 29 s on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
-| CI run of `make lint test elab coverage formal mutants` on a clean clone | @@CI@@ | `.ci/run` |
+| CI run of `make lint test elab coverage formal mutants` on a clean clone | Passed in 42 min 49 s on this 8-core machine while other work shared it, with 187 min of processor time (user and system) | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -151,4 +151,4 @@ missed target and every known weakness, one line each.
 | Mutants 1 and 12 | Waived | Each changes only a reset value that no word reads. Neither is proved equivalent, because the equivalence proof of mutant 1 had not finished after 13 minutes |
 | Mutant draw | Weakness | The lines were drawn once on an earlier revision of the RTL and are followed to the present RTL by their text (`doc/mutants.rst`) |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
-| CI time on two cores | Not measured | The clean-clone run under two cores was started, but with the other work of the session on the machine it could not finish in the time left, so it was stopped. @@TWOCORE@@ |
+| CI time | Missed aim, not measured on two cores | The clean-clone run took 42 min 49 s on 8 cores (aim 30 min) while other work shared the machine. A two-core run was started but stopped for memory while synthesis and layout ran beside it, so it is not measured. The 187 min of processor time of the 8-core run put a two-core run at 94 min or more, close to the two-hour CI limit, so the 128-symbol list, the coverage builds at 128 symbols and the mutant builds are the places to trim |
