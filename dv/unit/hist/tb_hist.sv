@@ -481,6 +481,83 @@ module tb_hist;
   endtask
 
   // --------------------------------------------------------------------------
+  // RAM wrapper banks
+  // --------------------------------------------------------------------------
+  // Every histogram RAM fits one macro, so a wrapper two macros deep checks
+  // the bank select against a reference array. A read never meets a write to
+  // its own row, whose outcome the macro model only assumes.
+  localparam int BANK_DEPTH = 256;
+  localparam int BANK_WIDTH = 64;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int BANK_CLOCKS = 2000;
+
+  logic                   bank_read_enable = 1'b0;
+  logic [BANK_ADDR_W-1:0] bank_read_address = '0;
+  logic [ BANK_WIDTH-1:0] bank_read_data;
+  logic                   bank_write_enable = 1'b0;
+  logic [BANK_ADDR_W-1:0] bank_write_address = '0;
+  logic [ BANK_WIDTH-1:0] bank_write_data = '0;
+  logic [ BANK_WIDTH-1:0] bank_rows [BANK_DEPTH];
+  int                     bank_reads;
+
+  fr_ram_1r1w #(
+      .DEPTH(BANK_DEPTH),
+      .WIDTH(BANK_WIDTH)
+  ) u_banks (
+      .clk          (clk),
+      .read_enable  (bank_read_enable),
+      .read_address (bank_read_address),
+      .read_data    (bank_read_data),
+      .write_enable (bank_write_enable),
+      .write_address(bank_write_address),
+      .write_data   (bank_write_data)
+  );
+
+  function automatic logic [BANK_WIDTH-1:0] bank_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  task automatic ram_banks();
+    bit                    read_sent;
+    logic [BANK_WIDTH-1:0] read_expected;
+
+    // Fill, then random reads and writes on both banks
+    for (int row = 0; row < BANK_DEPTH; row++) begin
+      @(negedge clk);
+      bank_write_enable  = 1'b1;
+      bank_write_address = BANK_ADDR_W'(row);
+      bank_write_data    = bank_word();
+      bank_rows[row]     = bank_write_data;
+    end
+
+    read_sent = 1'b0;
+    for (int clock = 0; clock < BANK_CLOCKS; clock++) begin
+      @(negedge clk);
+      if (read_sent) begin
+        bank_reads++;
+        if (bank_read_data !== read_expected) begin
+          fail($sformatf("bank RAM reads %h, expected %h", bank_read_data, read_expected));
+        end
+      end
+      read_sent          = $urandom_range(0, 3) != 0;
+      bank_read_enable   = read_sent;
+      bank_read_address  = BANK_ADDR_W'($urandom);
+      read_expected      = bank_rows[bank_read_address];
+      bank_write_enable  = $urandom_range(0, 1);
+      bank_write_address = BANK_ADDR_W'($urandom);
+      if (read_sent && bank_write_address == bank_read_address) begin
+        bank_write_address = bank_write_address ^ BANK_ADDR_W'(1 << (BANK_ADDR_W - 1));
+      end
+      bank_write_data = bank_word();
+      if (bank_write_enable) bank_rows[bank_write_address] = bank_write_data;
+    end
+
+    @(negedge clk);
+    bank_read_enable  = 1'b0;
+    bank_write_enable = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence and verdict
   // --------------------------------------------------------------------------
   initial begin
@@ -521,8 +598,10 @@ module tb_hist;
     resets_in_traffic();
     random_traffic();
     sweep_bins();
+    ram_banks();
 
-    reached = saturated_counts > 0 && restarted_clears > 0 && dropped_at_landing > 0;
+    reached = saturated_counts > 0 && restarted_clears > 0 && dropped_at_landing > 0 &&
+        bank_reads > 0;
     for (int spacing = 1; spacing <= SPACINGS; spacing++) begin
       reached &= same_bin_spacing[spacing] > 0 && same_word_spacing[spacing] > 0;
     end
