@@ -469,27 +469,32 @@ MUTANT_BUILD_adapt16  = $(call VERILATOR_ADAPT,16)
 MUTANT_BUILD_adapt128 = $(call VERILATOR_ADAPT,128)
 MUTANT_BUILD_hist16   = $(call VERILATOR_HIST,16)
 MUTANT_BUILD_hist128  = $(call VERILATOR_HIST,128)
+MUTANT_BUILD_counters = $(VERILATOR_COUNTERS)
 MUTANT_BUILD_tb16     = $(call VERILATOR_TB,16)
 MUTANT_BUILD_tb128    = $(call VERILATOR_TB,128)
 
 .PHONY: mutants mutant-build mutant-draw
 
 mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
-	@$(MUTANT_RUN) $(if $(MUTANTS),--only $(MUTANTS))
+	@$(MUTANT_RUN) $(if $(MUTANTS),--only $(MUTANTS)) $(MUTANT_ARGS)
 
 # Run inside a copy by dv/mutants/run.py. The full stage builds the unchanged
 # bench, and the verilate stage writes a mutant's C++ for run.py to compile.
+# The benches are built without coverage, which only slows a verdict.
 MUTANT_STAGE ?= full
 MUTANT_BENCH  = $(MUTANT_BUILD_$(BENCH)) --output-groups 0 -fno-dfg -CFLAGS $(MUTANT_OPT)
 
+mutant-build: COVER_BUILDS :=
 mutant-build:
 	@if [ -z "$(MUTANT_BUILD_$(BENCH))" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
 	@mkdir -p $(BUILD)
 	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BENCH)),$(MUTANT_BENCH))
 
-# Lines drawn for the mutants, with the seed of the table
+# The draw of the table, printed again from the present RTL
+MUTANT_SEED := 41504
+
 mutant-draw:
-	@dv/mutants/draw.sh
+	@dv/mutants/draw.sh $(MUTANT_SEED)
 
 # ----------------------------------------------------------------------------
 # Layout, equivalence and netlist tests at 16 symbols

@@ -13,6 +13,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 # ----------------------------------------------------------------------------
@@ -21,8 +22,8 @@ import time
 # A test is named by the label that make test records for it. Each bench is
 # built by the Makefile's mutant-build inside a copy, and its binary runs
 # there with the arguments that make test gives it.
-UNIT = re.compile(r"^unit/(dfe|slip16|slip4|mlse16|mlse128|adapt16|adapt128|hist16|hist128)"
-                  r"(?::(\d+))?$")
+UNIT = re.compile(r"^unit/(dfe|slip16|slip4|mlse16|mlse128|adapt16|adapt128|hist16|hist128|"
+                  r"counters)(?::(\d+))?$")
 TOP = re.compile(r"^tb(16|128)/(\w+):(\d+)$")
 PROOF = re.compile(r"^eqy/(\w+)$")
 
@@ -32,6 +33,7 @@ UNIT_BINARY = {
     "mlse": ("unit_mlse{size}/Vtb_mlse", "PASS tb_mlse"),
     "adapt": ("unit_adapt{size}/Vtb_adapt", "PASS tb_adapt"),
     "hist": ("unit_hist{size}/Vtb_hist", "PASS tb_hist"),
+    "counters": ("unit_counters/Vtb_counters", "PASS tb_counters"),
 }
 
 # A kill needs a failed check in the log: a testbench verdict, or Verilator's
@@ -41,6 +43,27 @@ NOT_A_CHECK = re.compile(r"didn't converge|Segmentation fault|internal error", r
 
 # Lines either side of the table's line number in which the old text is sought
 WINDOW = 3
+
+
+class Slots:
+    """Counts the mutants in progress, so that the last few share the spare jobs."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.active = 0
+        self.lock = threading.Lock()
+
+    def enter(self):
+        with self.lock:
+            self.active += 1
+
+    def leave(self):
+        with self.lock:
+            self.active -= 1
+
+    def threads(self):
+        with self.lock:
+            return max(1, self.jobs // max(1, self.active))
 
 
 class Test:
@@ -81,15 +104,19 @@ class Test:
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
+# The result column holds the verdict of the last run, written by --record.
+# A waiver holds its reason, and a note says how a fault was changed to build.
 COLUMNS = [
-    "id", "pool", "file", "line", "test", "old text", "new text (planted fault)", "waiver"
+    "id", "unit", "pool", "file", "line", "test", "old text", "new text (planted fault)", "result",
+    "waiver", "note"
 ]
 
 
 class Mutant:
 
     def __init__(self, fields):
-        self.number, self.pool, self.path, line, label, self.old, self.new, self.waiver = fields
+        (self.number, self.unit, self.pool, self.path, line, label, self.old, self.new,
+         self.recorded, self.waiver, self.note) = fields
         self.line = int(line)
         self.test = Test(label)
         self.result = "not run"
@@ -106,12 +133,22 @@ def read_table(path):
     mutants = []
     for number, text in enumerate(lines[1:], start=2):
         fields = text.split("\t")
-        if len(fields) == len(COLUMNS) - 1:
-            fields.append("")
         if len(fields) != len(COLUMNS):
             sys.exit(f"error: {path} row {number}: {len(fields)} fields")
         mutants.append(Mutant(fields))
     return mutants
+
+
+def record_results(path, verdicts):
+    """Writes the verdict of each mutant that was run into the table's result column."""
+    with open(path, encoding="utf-8") as table:
+        rows = [line.rstrip("\n").split("\t") for line in table]
+    column = COLUMNS.index("result")
+    for row in rows[1:]:
+        if row[0] in verdicts:
+            row[column] = verdicts[row[0]]
+    with open(path, "w", encoding="utf-8") as table:
+        table.write("".join("\t".join(row) + "\n" for row in rows))
 
 
 # ----------------------------------------------------------------------------
@@ -182,7 +219,7 @@ def build_base(root, directory, bench, model_dir, timeout, threads):
     return folder, verilate(folder, bench, "full", model_dir, log, timeout, threads)
 
 
-def build_mutant(folder, base_folder, mutant, model_dir, timeout):
+def build_mutant(folder, base_folder, mutant, model_dir, timeout, threads):
     """Builds the bench of a mutant on top of a copy of the unchanged build.
 
     Verilator rewrites every output file, so each file whose text equals the
@@ -217,7 +254,8 @@ def build_mutant(folder, base_folder, mutant, model_dir, timeout):
                  if not path.endswith("_classes.mk")]
     if len(makefiles) != 1:
         return f"no single makefile in {objects}"
-    status = call(["make", "-C", objects, "-f", os.path.basename(makefiles[0])], log, timeout)
+    status = call(["make", "-C", objects, "-f", os.path.basename(makefiles[0]), f"-j{threads}"],
+                  log, timeout)
     if status is None:
         return f"build time-out after {timeout} s, see {log}"
     if status != 0:
@@ -241,7 +279,8 @@ def run_test(folder, test, timeout):
     passed = any(line.startswith(test.pass_line) for line in text.split("\n"))
     if status == 0 and passed:
         return "pass"
-    if status != 0 and FAILURE.search(text) and not NOT_A_CHECK.search(text):
+    # The counters testbench reports its failure and still exits 0
+    if (status != 0 or not passed) and FAILURE.search(text) and not NOT_A_CHECK.search(text):
         return "fail"
     return f"exit {status} without a failed check, see {log}"
 
@@ -265,7 +304,15 @@ def run_base_test(folder, test, timeout):
     return test.label, verdict
 
 
-def run_mutant(root, directory, base_folder, mutant, model_dir, arguments):
+def run_mutant(root, directory, base_folder, mutant, model_dir, arguments, slots):
+    slots.enter()
+    try:
+        return fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, slots)
+    finally:
+        slots.leave()
+
+
+def fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, slots):
     start = time.monotonic()
     folder = os.path.join(directory, mutant.number)
     try:
@@ -279,7 +326,8 @@ def run_mutant(root, directory, base_folder, mutant, model_dir, arguments):
             mutant.detail = "" if verdict == "equivalent" else verdict
             mutant.seconds = time.monotonic() - start
             return mutant
-        error = build_mutant(folder, base_folder, mutant, model_dir, arguments.build_timeout)
+        error = build_mutant(folder, base_folder, mutant, model_dir, arguments.build_timeout,
+                             slots.threads())
         if error:
             mutant.result = "error"
             mutant.detail = error
@@ -314,6 +362,8 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    parser.add_argument("--record", action="store_true",
+                        help="write the verdicts into the table's result column")
     arguments = parser.parse_args()
 
     root = os.getcwd()
@@ -340,6 +390,7 @@ def main():
     # Every mutant of the top level waits for its build, so that build also
     # takes the job slots that the other unchanged builds leave free.
     spare = max(1, arguments.jobs - len(benches) + 1)
+    slots = Slots(arguments.jobs)
     start = time.monotonic()
     base_results = {}
     base_errors = {}
@@ -353,7 +404,7 @@ def main():
         for mutant in mutants:
             if mutant.test.bench == "eqy":
                 job = pool.submit(run_mutant, root, directory, None, mutant,
-                                  arguments.model_dir, arguments)
+                                  arguments.model_dir, arguments, slots)
                 pending[job] = ("mutant", "eqy")
         while pending:
             done, _ = concurrent.futures.wait(pending,
@@ -372,7 +423,7 @@ def main():
                     for mutant in mutants:
                         if mutant.test.bench == bench:
                             follow = pool.submit(run_mutant, root, directory, folder, mutant,
-                                                 arguments.model_dir, arguments)
+                                                 arguments.model_dir, arguments, slots)
                             pending[follow] = ("mutant", bench)
                 elif kind == "base test":
                     label, verdict = job.result()
@@ -390,6 +441,7 @@ def main():
     proved = 0
     waived = 0
     failures = 0
+    verdicts = {}
     results = os.path.join(directory, "results.tsv")
     with open(results, "w", encoding="utf-8") as output:
         output.write("id\tfile\tline\ttest\tresult\tseconds\tdetail\n")
@@ -410,8 +462,11 @@ def main():
                 failures += 1
                 print(f"FAILED: mutant {mutant.number} {mutant.path}:{mutant.line} "
                       f"{mutant.test.label} {verdict} {mutant.detail}")
+            verdicts[mutant.number] = verdict
             output.write(f"{mutant.number}\t{mutant.path}\t{mutant.line}\t{mutant.test.label}\t"
                          f"{verdict}\t{mutant.seconds:.0f}\t{mutant.detail}\n")
+    if arguments.record:
+        record_results(arguments.table, verdicts)
     tally = {}
     for mutant in mutants:
         if mutant.result == "killed":
