@@ -1161,6 +1161,62 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
   endtask
 
   // ==========================================================================
+  // APPLY of MLSE while a adapts
+  // ==========================================================================
+  // A written MLSE shadow must not replace an adapting a, and lands once
+  // A_EN is cleared. The far shadow value tells a jump from the updates.
+  task test_adapt_apply_mlse();
+    fr_tb_config config_set;
+    live_set_t   prior;
+    live_set_t   after;
+    data_t       enables;
+    int          written_a;
+    config_set = mistuned_config(1'b0, 1'b1);
+    config_set.tap[ADAPT_CURSOR-1] = 0;
+    start_adapt_link(config_set, mistuned_levels(1'b0), 1'b0);
+    write(FR_ADAPT_STEP, adapt_steps(0, 0, 0, 0, 0), 4'hF, 0);
+    enables = ADAPT_H1_EN | ADAPT_A_EN;
+    write(FR_ADAPT_CTRL, enables, 4'hF, 0);
+    cycles(300);
+
+    for (int round = 0; round < 4; round++) begin
+      read_live_set(prior);
+      write(FR_MLSE, data_t'(8'(far_value(prior.a))), 4'hF, 0);
+      apply_between_reads(prior, after);
+      require(within_updates(prior.a, after.a, after.last_edge - prior.first_edge), $sformatf(
+              "adapting a jumped from %0d to %0d through an APPLY of MLSE", prior.a, after.a));
+      cycles(rng.range(20, 80));
+    end
+
+    // Under traffic an update lands at nearly every edge and takes a after an
+    // APPLY anyway. In datapath reset none lands, so only the APPLY can move a.
+    set_dp_reset(1'b1);
+    cycles(20);
+    read_live_set(prior);
+    write(FR_MLSE, data_t'(8'(far_value(prior.a))), 4'hF, 0);
+    apply();
+    read_live_set(after);
+    require(after.a == prior.a, $sformatf(
+            "adapting a moved from %0d to %0d through an APPLY in datapath reset", prior.a, after.a
+            ));
+    set_dp_reset(1'b0);
+    cycles(300);
+
+    write(FR_ADAPT_CTRL, enables & ~ADAPT_A_EN, 4'hF, 0);
+    read_live_set(prior);
+    written_a = prior.a + (prior.a > 0 ? -6 : 6);
+    write(FR_MLSE, data_t'(8'(written_a)), 4'hF, 0);
+    apply();
+    read_live_set(after);
+    require(after.a == written_a, $sformatf(
+            "a written while disabled reads %0d, not %0d", after.a, written_a));
+    run_reading(300);
+    drain();
+    check_accounting(1'b0);
+    pass(800);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function void setup();
@@ -1191,6 +1247,10 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
         start("tb_clean.scn");
         watchdog_limit = 60000;
       end
+      "tb_adapt_apply_mlse": begin
+        start("tb_adapt_mlse.scn");
+        watchdog_limit = 80000;
+      end
       default: super.setup();
     endcase
   endfunction
@@ -1206,6 +1266,7 @@ class fr_tb_unit_tests extends fr_tb_adapt_tests;
       "tb_prbs_bad_words":   test_prbs_bad_words();
       "tb_prbs_reference":   test_prbs_reference();
       "tb_reg_strobes":      test_reg_strobes();
+      "tb_adapt_apply_mlse": test_adapt_apply_mlse();
       default:               super.run();
     endcase
   endtask

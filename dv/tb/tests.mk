@@ -104,7 +104,7 @@ TB_TESTS_SIM := tb_smoke:2 tb_apb_errors:3 tb_dp_reset:2 tb_random:3 \
 # ----------------------------------------------------------------------------
 # tb_rx_bit_order and tb_prbs_reference take their line code from the seed, 1 to 6
 TB_UNIT := tb_trim_extremes tb_order_align tb_ffe_cursor_shift tb_apply_static \
-           tb_slip_static tb_prbs_bad_words tb_reg_strobes
+           tb_slip_static tb_prbs_bad_words tb_reg_strobes tb_adapt_apply_mlse
 
 TB_TESTS_16 += $(foreach test,$(TB_UNIT),$(test):1 $(test):2) \
                $(foreach seed,1 2 3 4 5 6,tb_rx_bit_order:$(seed) tb_prbs_reference:$(seed))
