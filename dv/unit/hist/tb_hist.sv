@@ -497,7 +497,7 @@ module tb_hist;
   logic                   bank_write_enable = 1'b0;
   logic [BANK_ADDR_W-1:0] bank_write_address = '0;
   logic [ BANK_WIDTH-1:0] bank_write_data = '0;
-  logic [ BANK_WIDTH-1:0] bank_rows [BANK_DEPTH];
+  logic [ BANK_WIDTH-1:0] bank_rows                [BANK_DEPTH];
   int                     bank_reads;
 
   fr_ram_1r1w #(
