@@ -201,3 +201,478 @@ and the pool. ``shuf`` reads a repeated short pattern such as the output of
 ``yes 41504`` as nearly constant and then draws almost only from the head of
 the list. The draw was made with GNU coreutils 9.7 and OpenSSL 3.5, and other
 versions of ``shuf`` may turn the same stream into other lines.
+
+The draw was made once, on commit 501e60c, whose ``rtl/`` is that of commit
+394a8b4, and its output is kept in ``dv/mutants/draw.txt``. It was committed
+before any mutant was run, and no line was chosen or replaced by hand
+afterwards. The command was:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh 41504 > dv/mutants/draw.txt
+
+``make mutant-draw`` prints the draw again from the present RTL. It gives the
+same lines only while the candidates of every unit are unchanged.
+
+4 Running
+=========
+
+A mutant is killed when its test fails within the run limit: a mismatch
+against the model or a reference, a failed assertion, or the testbench's own
+cycle watchdog. The log must hold the failure (``TEST FAILED``, ``FAIL tb_``,
+or Verilator's ``%Error`` or ``%Fatal`` line), and the run must exit nonzero
+or end without its pass line, because the counters testbench prints its
+``FAIL`` line and still exits 0. A build error, a wall-clock time-out (600 s a run), a crash or a run
+that ends without a failed check is not a kill. The target fails on any of
+these, on a mutant that survives without a waiver, and on a test that fails
+on the unchanged RTL, which is built and run first. At most two mutants may
+carry a waiver, each with its reason in the table. A mutant can instead name
+an equivalence proof as its test (``eqy/NAME`` for
+``dv/mutants/eqy/NAME.eqy``), which reads the unchanged RTL from ``gold/`` and
+the copy from ``rtl/`` and must pass.
+
+Verilator's C++ build takes far longer than a short test, so each bench is
+built in full once from the unchanged RTL, and a mutant's build starts from a
+copy of it. The C++ files that the fault left unchanged get the times of the
+unchanged build back, so make recompiles only the files that the fault
+changed. For this the files are kept apart (no output groups), and Verilator's
+DFG pass is off, because it numbers its temporaries across the whole model.
+The benches are built without coverage and compiled at ``-O0``. A fault that
+removes a signal, or leaves one unread, still changes the model's root header,
+which every file includes, and then the whole bench is compiled again. Up to
+``JOBS`` builds and runs go side by side, the top-level bench first because
+its build is the longest, and the last mutants of a run share the spare jobs
+for their compiles.
+
+``make mutants MUTANT_ARGS=--record`` also writes each verdict into the result
+column of the table, and ``MUTANTS=1,2`` runs only the mutants named.
+
+5 Mutants
+=========
+
+The table below lists every mutant of ``dv/mutants/mutants.tsv``, which
+``make mutants`` reads. Each is a deliberate test bug, planted only in a copy
+of the RTL, with the test that kills it and the result of the last run. Rows
+1 to 15 are control lines and rows 16 to 30 datapath lines. Every fault built
+as first written, so none needed a syntax fix. Lines 12, 26 and 27 sit in the
+clock recovery files.
+
+.. list-table:: Planted faults, each applied to a copy of the RTL only
+   :header-rows: 1
+   :widths: 3 8 7 14 24 24 14 6
+
+   * - No.
+     - Unit
+     - Pool
+     - Line
+     - Old text
+     - New text (planted fault)
+     - Test
+     - Result
+   * - 1
+     - ``ingress``
+     - control
+     - ``fr_ingress_align.sv:130``
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - ``unit/slip16:1``
+     - killed
+   * - 2
+     - ``ffe``
+     - control
+     - ``fr_ffe.sv:283``
+     - ``assign fit_mask = {ACC_W{1'b1}} << (SAMPLE_W - 1 + int'(shift));``
+     - ``assign fit_mask = {ACC_W{1'b1}} << (SAMPLE_W + int'(shift));``
+     - ``tb16/tb_ffe_saturation:1``
+     - killed
+   * - 3
+     - ``mlse``
+     - control
+     - ``fr_mlse_line.sv:27``
+     - ``stage <= '0;``
+     - ``stage <= '1;``
+     - ``unit/mlse16:1``
+     - waived (section 6)
+   * - 4
+     - ``detect``
+     - control
+     - ``fr_ram_1r1w.sv:85``
+     - ``assign bank_read[bank]  = read_enable && read_bank == BANK_W'(bank);``
+     - ``assign bank_read[bank]  = read_enable && write_bank == BANK_W'(bank);``
+     - ``unit/hist16:1``
+     - killed
+   * - 5
+     - ``decode``
+     - control
+     - ``fr_decode.sv:39``
+     - ``assign mode = in_cfg.mode;``
+     - ``assign mode = out_mode;``
+     - ``tb16/tb_mode_switch:1``
+     - killed
+   * - 6
+     - ``monitor``
+     - control
+     - ``fr_counters.sv:152``
+     - ``live_slip_backward <= next_slip_backward;``
+     - ``live_slip_backward <= next_slip_forward;``
+     - ``unit/counters:1``
+     - killed
+   * - 7
+     - ``monitor``
+     - control
+     - ``fr_counters.sv:166``
+     - ``prbs_reseed   <= '0;``
+     - ``prbs_reseed   <= '1;``
+     - ``unit/counters:1``
+     - killed
+   * - 8
+     - ``registers``
+     - control
+     - ``fr_regs.sv:264``
+     - ``CNT_CTRL_OFFSET:    read_value = '0;``
+     - ``CNT_CTRL_OFFSET:    read_value = prbs_ctrl_value;``
+     - ``tb16/tb_registers:1``
+     - killed
+   * - 9
+     - ``registers``
+     - control
+     - ``fr_regs_file.sv:280``
+     - ``if (written.mlse && !adapt_en.a) begin``
+     - ``if (written.mlse) begin``
+     - ``tb16/tb_adapt_apply_mlse:1``
+     - killed
+   * - 10
+     - ``registers``
+     - control
+     - ``fr_regs.sv:240``
+     - ``PARAM_OFFSET: begin``
+     - ``STATUS_OFFSET: begin``
+     - ``tb16/tb_registers:1``
+     - killed
+   * - 11
+     - ``registers``
+     - control
+     - ``fr_regs.sv:315``
+     - ``ADAPT_CTRL_OFFSET:  read_value = adapt_ctrl_value;``
+     - ``ADAPT_CTRL_OFFSET:  read_value = adapt_step_value;``
+     - ``tb16/tb_registers:1``
+     - killed
+   * - 12
+     - ``cdr``
+     - control
+     - ``fr_cdr_tracker.sv:105``
+     - ``assign slip_backward = accepting && tap[tap_select][0];``
+     - ``assign slip_backward = accepting && tap[tap_select][1];``
+     - ``tb16/tb_wrap_full_scale:1``
+     - killed
+   * - 13
+     - ``adaptation``
+     - control
+     - ``fr_adapt.sv:604``
+     - ``end else if (out_mask.h1) begin``
+     - ``end else if (out_mask.a) begin``
+     - ``unit/adapt16:1``
+     - killed
+   * - 14
+     - ``adaptation``
+     - control
+     - ``fr_adapt.sv:428``
+     - ``pending_tap        <= signed_tap;``
+     - ``pending_tap        <= tap_direction_next;``
+     - ``unit/adapt16:1``
+     - killed
+   * - 15
+     - ``histogram``
+     - control
+     - ``fr_hist.sv:107``
+     - ``assign clear_write_address = clear_start ? '0 : clear_address;``
+     - ``assign clear_write_address = clear_start ? '0 : clear_address - 1'b1;``
+     - ``unit/hist16:1``
+     - killed
+   * - 16
+     - ``ingress``
+     - datapath
+     - ``fr_ingress_trim.sv:79``
+     - ``compress.sum_row   = first ^ second ^ third;``
+     - ``compress.sum_row   = first ^ second;``
+     - ``tb16/tb_trim_extremes:1``
+     - killed
+   * - 17
+     - ``ffe``
+     - datapath
+     - ``fr_ffe.sv:352``
+     - ``out_data <= sample_next;``
+     - ``out_data <= in_data;``
+     - ``tb16/tb_smoke:1``
+     - killed
+   * - 18
+     - ``dfe``
+     - datapath
+     - ``fr_dfe.sv:85``
+     - ``sample = threshold_t'($signed(in_data[symbol]));``
+     - ``sample = threshold_t'(in_data[symbol]);``
+     - ``unit/dfe``
+     - killed
+   * - 19
+     - ``mlse``
+     - datapath
+     - ``fr_mlse_acs.sv:40``
+     - ``square_of = table_in[from][to-HALF_STATES];``
+     - ``square_of = table_in[MLSE_STATES-1-from][to-HALF_STATES];``
+     - ``unit/mlse16:1``
+     - killed
+   * - 20
+     - ``monitor``
+     - datapath
+     - ``fr_counters.sv:125``
+     - ``next_ffe_sat       = add_count(live_ffe_sat, count_inc.ffe_sat);``
+     - ``next_ffe_sat       = add_count(live_prbs_err, count_inc.ffe_sat);``
+     - ``unit/counters:1``
+     - killed
+   * - 21
+     - ``registers``
+     - datapath
+     - ``fr_regs_pkg.sv:254``
+     - ``marks.agc        = write_enable.agc;``
+     - ``marks.agc        = write_enable.trim;``
+     - ``tb16/tb_adapt_apply:1``
+     - killed
+   * - 22
+     - ``registers``
+     - datapath
+     - ``fr_regs_pkg.sv:261``
+     - ``marks.mlse       = write_enable.mlse;``
+     - ``marks.mlse       = write_enable.thresh;``
+     - ``tb16/tb_adapt_apply_mlse:1``
+     - killed
+   * - 23
+     - ``registers``
+     - datapath
+     - ``fr_regs.sv:130``
+     - ``trim_value[g][TRIM_GAIN_LSB+:GAIN_W] = shadow.trim_gain[g];``
+     - ``trim_value[g][TRIM_OFFSET_LSB+:GAIN_W] = shadow.trim_gain[g];``
+     - ``tb16/tb_registers:1``
+     - killed
+   * - 24
+     - ``registers``
+     - datapath
+     - ``fr_regs_pkg.sv:221``
+     - ``return merged;``
+     - ``return written;``
+     - ``tb16/tb_reg_strobes:1``
+     - killed
+   * - 25
+     - ``registers``
+     - datapath
+     - ``fr_regs_pkg.sv:241``
+     - ``value = '0;``
+     - ``value = '1;``
+     - ``tb16/tb_registers:1``
+     - killed
+   * - 26
+     - ``cdr``
+     - datapath
+     - ``fr_cdr_loop.sv:68``
+     - ``assign exit_sign = (closed_run == '0) ? word_negative : exit_negative;``
+     - ``assign exit_sign = (closed_run == '0) ? exit_negative : word_negative;``
+     - ``tb16/tb_random_cdr:1``
+     - killed
+   * - 27
+     - ``cdr``
+     - datapath
+     - ``fr_cdr_loop.sv:141``
+     - ``vote_bits = freq_sum_t'(fd_step);``
+     - ``vote_bits = ~freq_sum_t'(fd_step);``
+     - ``tb16/tb_close_words:1``
+     - killed
+   * - 28
+     - ``adaptation``
+     - datapath
+     - ``fr_adapt.sv:385``
+     - ``signed_tap        <= tap_direction_next;``
+     - ``signed_tap        <= {tap_direction_next[FFE_TAPS-2:0], tap_direction_next[FFE_TAPS-1]};``
+     - ``unit/adapt16:1``
+     - killed
+   * - 29
+     - ``adaptation``
+     - datapath
+     - ``fr_adapt.sv:489``
+     - ``h1_next = step_signed(h1_acc, pending_h1, h1_increment);``
+     - ``h1_next = step_signed(h1_acc, pending_h1, a_increment);``
+     - ``unit/adapt16:1``
+     - killed
+   * - 30
+     - ``top``
+     - datapath
+     - ``fr_top.sv:291``
+     - ``adapt_live.mlse_a   = cfg.dp.mlse_a;``
+     - ``adapt_live.mlse_a   = cfg.dp.dfe_h1;``
+     - ``tb16/tb_adapt_apply_mlse:1``
+     - killed
+
+6 Survivors
+===========
+
+The first run named for each mutant a test chosen before any result. Seven
+mutants were not killed by it, and three more were reported as errors because
+the counters testbench exits 0 on failure. No line was redrawn, no fault was
+changed and the RTL was not touched. The table below gives what was done for
+each.
+
+.. list-table:: Mutants not killed by their first test
+   :header-rows: 1
+   :widths: 6 22 44 28
+
+   * - No.
+     - First test
+     - Finding
+     - Outcome
+   * - 3
+     - ``unit/mlse16:1``
+     - The reset value of the sample line reaches only the starting metrics
+       of block 0 in the first word after reset (section 6.1 below).
+     - waived
+   * - 4
+     - ``unit/hist16:1``
+     - Every RAM of the design fits one macro in depth, so the bank select
+       of the RAM wrapper is never built.
+     - new check in ``tb_hist``
+   * - 6, 7, 20
+     - ``unit/counters:1``
+     - Each run printed ``FAIL tb_counters`` and exited 0, which the runner
+       did not take as a kill.
+     - runner reads the verdict line
+   * - 9
+     - ``tb16/tb_adapt_apply:1``
+     - ``tb_adapt_apply`` never enables the adaptation of ``a``. Under
+       traffic an update lands at nearly every edge and sets ``a`` after the
+       APPLY anyway, so a first version of the new test that applied under
+       traffic only did not kill it either.
+     - new test ``tb_adapt_apply_mlse``
+   * - 21
+     - ``tb16/tb_apply_static:1``
+     - The fault marks ``AGC`` as written only when ``TRIM`` group 0 is
+       written, and no APPLY of the test tells the two apart.
+     - killed by ``tb_adapt_apply:1``
+   * - 22
+     - ``tb16/tb_apply_static:1``
+     - The fault marks ``MLSE`` as written only when ``THRESH`` is written,
+       and no APPLY of the test tells the two apart.
+     - killed by ``tb_adapt_apply_mlse:1``
+   * - 27
+     - ``tb16/tb_lock_plus:1``
+     - The fault changes only an up vote, and neither that run nor
+       ``tb_freq_saturation:2`` shows its effect.
+     - killed by ``tb_close_words:1``
+   * - 30
+     - ``tb16/tb_adapt_disable:1``
+     - The fault makes the accumulator of ``a`` follow ``h1`` while ``a`` is
+       disabled, and the test never shows ``a`` adapting from that start.
+     - killed by ``tb_adapt_apply_mlse:1``
+
+6.1 Waiver
+----------
+
+Mutant 3 sets the reset value of the MLSE sample line to all ones. Only the
+first block of the first word after ``rst_n`` reads a sample from before
+that word, the one ahead of its warm-up, and it enters only the starting
+metrics of that block. The first step of the block uses the setting of the
+word before, which the reset capture stage gives as ``a = 0``. With ``a = 0``
+the branch metric of a step does not depend on the state it comes from, so
+every state takes the same predecessor, the starting metrics leave only a
+common offset after the first step, and no decision changes. A run of
+``unit/mlse16:1`` with a segment of ties placed straight after a reset also
+passed with the fault, and that segment was not kept. A sequential proof of
+``fr_mlse`` was not tried, because the fault lives in a register that holds
+it for several words.
+
+6.2 New tests
+-------------
+
+Two checks were added, and both run in ``make test``:
+
+* ``tb_hist`` builds a second RAM wrapper of 256 words, two macros deep,
+  fills it, and then reads and writes both banks at random for 2,000 clocks
+  against a reference array. It kills mutant 4 and passes on the unchanged
+  RTL at 16 symbols (seeds 1 and 2) and in the simulator at 16 and 128
+  symbols.
+* ``tb_adapt_apply_mlse`` (top level, MLSE mode, ``H1_EN`` and ``A_EN`` set)
+  writes a far ``MLSE`` shadow and applies it four times under traffic and
+  once in datapath reset, where ``a`` must not move, and then applies a
+  written ``a`` with ``A_EN`` cleared, which must land. It kills mutants 9,
+  22 and 30 and passes on seeds 1 and 2 at 16 symbols.
+
+7 Results
+=========
+
+``make mutants JOBS=8`` passed on the RTL of commit 394a8b4 with
+29 mutants killed, none proved equivalent, 1 waived and none failed.
+Every unit's share runs in CI, because the tests of every unit pass, so no
+share is still to come. The table below gives the kills of each test.
+
+.. list-table:: Kills per test
+   :header-rows: 1
+
+   * - Test
+     - Mutants killed
+   * - ``tb16/tb_adapt_apply:1``
+     - 1
+   * - ``tb16/tb_adapt_apply_mlse:1``
+     - 3
+   * - ``tb16/tb_close_words:1``
+     - 1
+   * - ``tb16/tb_ffe_saturation:1``
+     - 1
+   * - ``tb16/tb_mode_switch:1``
+     - 1
+   * - ``tb16/tb_random_cdr:1``
+     - 1
+   * - ``tb16/tb_reg_strobes:1``
+     - 1
+   * - ``tb16/tb_registers:1``
+     - 5
+   * - ``tb16/tb_smoke:1``
+     - 1
+   * - ``tb16/tb_trim_extremes:1``
+     - 1
+   * - ``tb16/tb_wrap_full_scale:1``
+     - 1
+   * - ``unit/adapt16:1``
+     - 4
+   * - ``unit/counters:1``
+     - 3
+   * - ``unit/dfe``
+     - 1
+   * - ``unit/hist16:1``
+     - 2
+   * - ``unit/mlse16:1``
+     - 1
+   * - ``unit/slip16:1``
+     - 1
+
+The run times below were measured with ``/usr/bin/time`` on the shared
+8-core machine while other builds ran, so they are longer than on an idle
+machine. The 2-job run was the first run of the table, before the new tests,
+with its first choice of tests and with coverage still in the mutant builds.
+
+.. list-table:: Run time of make mutants
+   :header-rows: 1
+
+   * - Jobs
+     - Load average during the run
+     - Wall time
+     - Processor time (user and system)
+   * - 8
+     - 15 to 25
+     - 1,377 s
+     - 2,573 s
+   * - 2
+     - 15 to 25
+     - 3,230 s
+     - 3,920 s
+
+Most of the processor time goes to the full build of the top-level bench and
+to the mutants whose fault changes the shared header, which compile most of
+the bench again. The 8-job run had 1.9 cores on average under that load and
+missed the aim of about 6 minutes. Its processor time spread over 8 idle
+cores would give about 5.5 minutes, which has not been measured.
