@@ -257,6 +257,69 @@ module fr_counters
 
   a_counts_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(live_counts));
+
+  // Every counter takes exactly its increment up to its top count, stops
+  // there, and restarts from the increment of a clear. The sum is plain and
+  // one bit wider than the widest counter.
+  counts_t increments;
+  counts_t past_increments;
+  logic    past_clear;
+
+  assign increments = {
+    count_t'(count_inc.words),
+    count_t'(count_inc.ffe_sat),
+    count_t'(count_inc.prbs_err),
+    bits_count_t'(count_inc.prbs_bits),
+    count_t'(count_inc.prbs_reseed),
+    count_t'(count_inc.slip_forward),
+    count_t'(count_inc.slip_backward),
+    count_t'(count_inc.dropped)
+  };
+
+  always_ff @(posedge clk) begin
+    past_increments <= increments;
+    past_clear      <= clear;
+  end
+
+  function automatic bits_count_t counted(input bits_count_t value, input bits_count_t increment,
+                                          input logic restart, input int width);
+    logic [BITS_COUNT_W:0] sum;
+    logic [BITS_COUNT_W:0] top;
+    sum = {1'b0, value} + {1'b0, increment};
+    top = ({{BITS_COUNT_W{1'b0}}, 1'b1} << width) - 1'b1;
+    if (restart) begin
+      counted = increment;
+    end else begin
+      counted = bits_count_t'((sum > top) ? top : sum);
+    end
+  endfunction
+
+  function automatic counts_t counted_set(input counts_t values, input counts_t increment_set,
+                                          input logic restart);
+    counted_set.words = count_t'(counted(
+        bits_count_t'(values.words), bits_count_t'(increment_set.words), restart, COUNT_W));
+    counted_set.ffe_sat = count_t'(counted(
+        bits_count_t'(values.ffe_sat), bits_count_t'(increment_set.ffe_sat), restart, COUNT_W));
+    counted_set.prbs_err = count_t'(counted(
+        bits_count_t'(values.prbs_err), bits_count_t'(increment_set.prbs_err), restart, COUNT_W));
+    counted_set.prbs_bits = counted(
+        values.prbs_bits, increment_set.prbs_bits, restart, BITS_COUNT_W);
+    counted_set.prbs_reseed = count_t'(counted(
+        bits_count_t'(values.prbs_reseed), bits_count_t'(increment_set.prbs_reseed), restart,
+        COUNT_W));
+    counted_set.slip_forward = count_t'(counted(
+        bits_count_t'(values.slip_forward), bits_count_t'(increment_set.slip_forward), restart,
+        COUNT_W));
+    counted_set.slip_backward = count_t'(counted(
+        bits_count_t'(values.slip_backward), bits_count_t'(increment_set.slip_backward), restart,
+        COUNT_W));
+    counted_set.dropped = count_t'(counted(
+        bits_count_t'(values.dropped), bits_count_t'(increment_set.dropped), restart, COUNT_W));
+  endfunction
+
+  a_counts_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> live_counts == counted_set(past_live, past_increments, past_clear));
 `endif
 
 endmodule
