@@ -273,6 +273,31 @@ module fr_dfe
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> outputs_known);
+
+  // Thresholds T(j, s) = t_j + round_7(h1 * L(s)) of every word from its own
+  // settings, with T(1, s) in every place in NRZ
+  logic word_thresholds;
+
+  always_comb begin
+    word_thresholds = 1'b1;
+    for (int state = 0; state < STATES; state++) begin
+      int post;
+      post = (int'($signed(in_cfg.dfe_h1)) * int'(level_of(decision_t'(state))) + ROUND_HALF) >>>
+          H1_FRAC;
+      if (int'(post_cursor[state]) != post) word_thresholds = 1'b0;
+      for (int index = 0; index < THRESHOLDS; index++) begin
+        int source;
+        source = in_cfg.mode.nrz ? NRZ_THRESHOLD : index;
+        if (int'(shifted_threshold[index][state]) != int'($signed(in_cfg.thresh[source])) + post)
+        begin
+          word_thresholds = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_word_thresholds :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> word_thresholds);
 `endif
 
 endmodule

@@ -425,6 +425,10 @@ module fr_ffe
 
   a_sums_exact :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> acc == reference_acc);
+
+  // The settings shown to the DFE lead those of its word by one clock
+  a_next_cfg_leads :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> out_cfg == $past(out_next_cfg));
 `endif
 
 endmodule
