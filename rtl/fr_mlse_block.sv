@@ -298,6 +298,62 @@ module fr_mlse_block
 
   a_best_in_set :
   assert property (@(posedge clk) disable iff (!rst_n) in_final_nrz |-> best_next inside {2'd0, 2'd3});
+
+  // Step inputs inside the ranges of the add-compare-select proof. The source
+  // terms of a step are -l(x') times one weight, whose part past 8 * y[m-1]
+  // is the product p, and the first step starts from true metrics of 0.
+  localparam int PRODUCT_LOW = -1016;
+  localparam int PRODUCT_HIGH = 1024;
+  localparam int SQUARE_HIGH = 3456;
+
+  function automatic logic sources_in_range(input source_t [MLSE_STATES-1:0] sources,
+                                            input sample_t sample);
+    int weight;
+    int product;
+    weight = int'(sources[1]);
+    product = weight - 8 * int'(sample);
+    sources_in_range = product >= PRODUCT_LOW && product <= PRODUCT_HIGH;
+    for (int state = 0; state < MLSE_STATES; state++) begin
+      if (sources[state] != SOURCE_W'(-(2 * state - 3) * weight)) sources_in_range = 1'b0;
+    end
+  endfunction
+
+  function automatic logic squares_in_range(
+      input logic [MLSE_STATES-1:0][MLSE_STATES/2-1:0][SQUARE_W-1:0] squares);
+    squares_in_range = 1'b1;
+    for (int from = 0; from < MLSE_STATES; from++) begin
+      for (int to = 0; to < MLSE_STATES / 2; to++) begin
+        if (int'(squares[from][to]) > SQUARE_HIGH) squares_in_range = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic metrics_start(input metric_set_t metrics, input sample_t sample);
+    metrics_start = 1'b1;
+    for (int state = 0; state < MLSE_STATES; state++) begin
+      if (metrics[state] != metric_t'(8 * (2 * state - 3) * int'(sample))) metrics_start = 1'b0;
+    end
+  endfunction
+
+  for (genvar step = 0; step < MLSE_STEPS; step++) begin : g_input_check
+    localparam int BEFORE = (step == 0) ? 0 : step - 1;
+
+    sample_t before_sample;
+
+    assign before_sample = (step == 0) ? initial_sample : checked_sample[BEFORE];
+
+    a_step_sources :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid && step_checked[step] |->
+        sources_in_range(source[step], before_sample));
+
+    a_step_squares :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid && step_checked[step] |->
+        squares_in_range(in_square[step]));
+  end
+
+  a_step_start :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && step_checked[0] |->
+      metrics_start(step_metric[0], initial_sample));
 `endif
 
 endmodule
