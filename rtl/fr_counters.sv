@@ -294,32 +294,28 @@ module fr_counters
     end
   endfunction
 
-  function automatic counts_t counted_set(input counts_t values, input counts_t increment_set,
+  function automatic count_t counted_count(input count_t value, input count_t increment,
+                                           input logic restart);
+    counted_count =
+        count_t'(counted(bits_count_t'(value), bits_count_t'(increment), restart, COUNT_W));
+  endfunction
+
+  function automatic counts_t counted_set(input counts_t values, input counts_t steps,
                                           input logic restart);
-    counted_set.words = count_t'(counted(
-        bits_count_t'(values.words), bits_count_t'(increment_set.words), restart, COUNT_W));
-    counted_set.ffe_sat = count_t'(counted(
-        bits_count_t'(values.ffe_sat), bits_count_t'(increment_set.ffe_sat), restart, COUNT_W));
-    counted_set.prbs_err = count_t'(counted(
-        bits_count_t'(values.prbs_err), bits_count_t'(increment_set.prbs_err), restart, COUNT_W));
-    counted_set.prbs_bits = counted(
-        values.prbs_bits, increment_set.prbs_bits, restart, BITS_COUNT_W);
-    counted_set.prbs_reseed = count_t'(counted(
-        bits_count_t'(values.prbs_reseed), bits_count_t'(increment_set.prbs_reseed), restart,
-        COUNT_W));
-    counted_set.slip_forward = count_t'(counted(
-        bits_count_t'(values.slip_forward), bits_count_t'(increment_set.slip_forward), restart,
-        COUNT_W));
-    counted_set.slip_backward = count_t'(counted(
-        bits_count_t'(values.slip_backward), bits_count_t'(increment_set.slip_backward), restart,
-        COUNT_W));
-    counted_set.dropped = count_t'(counted(
-        bits_count_t'(values.dropped), bits_count_t'(increment_set.dropped), restart, COUNT_W));
+    counted_set.words         = counted_count(values.words, steps.words, restart);
+    counted_set.ffe_sat       = counted_count(values.ffe_sat, steps.ffe_sat, restart);
+    counted_set.prbs_err      = counted_count(values.prbs_err, steps.prbs_err, restart);
+    counted_set.prbs_bits     = counted(values.prbs_bits, steps.prbs_bits, restart, BITS_COUNT_W);
+    counted_set.prbs_reseed   = counted_count(values.prbs_reseed, steps.prbs_reseed, restart);
+    counted_set.slip_forward  = counted_count(values.slip_forward, steps.slip_forward, restart);
+    counted_set.slip_backward = counted_count(values.slip_backward, steps.slip_backward, restart);
+    counted_set.dropped       = counted_count(values.dropped, steps.dropped, restart);
   endfunction
 
   a_counts_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> live_counts == counted_set(past_live, past_increments, past_clear));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> live_counts == counted_set(
+      past_live, past_increments, past_clear
+  ));
 `endif
 
 endmodule

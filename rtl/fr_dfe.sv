@@ -288,8 +288,9 @@ module fr_dfe
       for (int index = 0; index < THRESHOLDS; index++) begin
         int source;
         source = in_cfg.mode.nrz ? NRZ_THRESHOLD : index;
-        if (int'(shifted_threshold[index][state]) != int'($signed(in_cfg.thresh[source])) + post)
-        begin
+        if (int'(shifted_threshold[index][state]) != int'($signed(
+                in_cfg.thresh[source]
+            )) + post) begin
           word_thresholds = 1'b0;
         end
       end

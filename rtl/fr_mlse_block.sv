@@ -321,7 +321,7 @@ module fr_mlse_block
   function automatic logic squares_in_range(
       input logic [MLSE_STATES-1:0][MLSE_STATES/2-1:0][SQUARE_W-1:0] squares);
     squares_in_range = 1'b1;
-    for (int from = 0; from < MLSE_STATES; from++) begin
+    for (int from = 0; from < MLSE_STATES; from ++) begin
       for (int to = 0; to < MLSE_STATES / 2; to++) begin
         if (int'(squares[from][to]) > SQUARE_HIGH) squares_in_range = 1'b0;
       end
@@ -344,16 +344,22 @@ module fr_mlse_block
 
     a_step_sources :
     assert property (@(posedge clk) disable iff (!rst_n) in_valid && step_checked[step] |->
-        sources_in_range(source[step], before_sample));
+        sources_in_range(
+        source[step], before_sample
+    ));
 
     a_step_squares :
     assert property (@(posedge clk) disable iff (!rst_n) in_valid && step_checked[step] |->
-        squares_in_range(in_square[step]));
+        squares_in_range(
+        in_square[step]
+    ));
   end
 
   a_step_start :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && step_checked[0] |->
-      metrics_start(step_metric[0], initial_sample));
+      metrics_start(
+      step_metric[0], initial_sample
+  ));
 `endif
 
 endmodule

@@ -160,8 +160,11 @@ module counters_formal
 
     // Reference range, so that the induction starts from a count of the width
     a_expected_width :
-    assert property (@(posedge clk) !rst_n || (expected[counter] <= top_of(counter) &&
-        expected_snapshot[counter] <= top_of(counter)));
+    assert property (@(posedge clk) !rst_n || (expected[counter] <= top_of(
+        counter
+    ) && expected_snapshot[counter] <= top_of(
+        counter
+    )));
   end
 
   // --------------------------------------------------------------------------
@@ -189,14 +192,18 @@ module counters_formal
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_reach
     c_top_held :
     cover property (@(posedge clk) rst_n && top_reached[counter] && events[counter] != '0 &&
-        live[counter] == top_of(counter));
+        live[counter] == top_of(
+        counter
+    ));
 
     c_top_taken :
     cover property (@(posedge clk) rst_n && taken[counter] == top_of(counter));
 
     c_top_cleared :
     cover property (@(posedge clk) rst_n && clear && events[counter] != '0 &&
-        live[counter] == top_of(counter));
+        live[counter] == top_of(
+        counter
+    ));
   end
 
 endmodule

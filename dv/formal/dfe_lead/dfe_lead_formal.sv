@@ -38,16 +38,16 @@ module dfe_lead_formal
   // FFE and DFE
   // --------------------------------------------------------------------------
   // The DFE takes free samples, because its thresholds do not depend on them
-  logic                           ffe_valid;
-  sample_word_t                   ffe_data;
-  fr_dp_cfg_t                     ffe_cfg;
-  fr_dp_cfg_t                     ffe_next_cfg;
-  logic         [BIT_COUNT_W-1:0] ffe_sat_count;
-  logic                           dfe_valid;
-  decision_word_t                 dfe_decision;
-  z_word_t                        dfe_z;
-  err_word_t                      dfe_err;
-  fr_dp_cfg_t                     dfe_cfg;
+  logic                             ffe_valid;
+  sample_word_t                     ffe_data;
+  fr_dp_cfg_t                       ffe_cfg;
+  fr_dp_cfg_t                       ffe_next_cfg;
+  logic           [BIT_COUNT_W-1:0] ffe_sat_count;
+  logic                             dfe_valid;
+  decision_word_t                   dfe_decision;
+  z_word_t                          dfe_z;
+  err_word_t                        dfe_err;
+  fr_dp_cfg_t                       dfe_cfg;
 
   fr_ffe u_ffe (
       .clk          (clk),
@@ -106,7 +106,7 @@ module dfe_lead_formal
   endfunction
 
   function automatic int threshold(input fr_dp_cfg_t cfg, input int index, input int state);
-    threshold = int'($signed(cfg.thresh[cfg.mode.nrz ? 1 : index])) + post_cursor(cfg, state);
+    threshold = int'($signed(cfg.thresh[cfg.mode.nrz?1 : index])) + post_cursor(cfg, state);
   endfunction
 
   logic thresholds_match;
@@ -118,8 +118,9 @@ module dfe_lead_formal
         thresholds_match = 1'b0;
       end
       for (int index = 0; index < THRESHOLDS; index++) begin
-        if (int'(u_dfe.shifted_threshold[index][state]) != threshold(word_cfg[2], index, state))
-        begin
+        if (int'(u_dfe.shifted_threshold[index][state]) != threshold(
+                word_cfg[2], index, state
+            )) begin
           thresholds_match = 1'b0;
         end
       end

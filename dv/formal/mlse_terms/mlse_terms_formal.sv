@@ -42,12 +42,12 @@ module mlse_terms_formal
 
   // Q = (3 * u * u) >> 9
   function automatic square_table_t square_table(input logic signed [COEF_W-1:0] a);
-    for (int from = 0; from < MLSE_STATES; from++) begin
+    for (int from = 0; from < MLSE_STATES; from ++) begin
       for (int to = 0; to < MLSE_STATES; to++) begin
         logic signed [  U_SQUARE_W:0] wide;
         logic        [U_SQUARE_W-1:0] square;
         logic        [U_SQUARE_W+1:0] triple;
-        wide   = u_of(a, from, to);
+        wide = u_of(a, from, to);
         square = wide * wide;
         triple = 3 * (U_SQUARE_W + 2)'(square);
         square_table[from][to] = SQUARE_W'(triple >> 9);
@@ -64,7 +64,7 @@ module mlse_terms_formal
   // targets 2 and 3 and reads the targets 0 and 1 mirrored.
   always_comb begin
     squares_in_range = 1'b1;
-    for (int from = 0; from < MLSE_STATES; from++) begin
+    for (int from = 0; from < MLSE_STATES; from ++) begin
       for (int to = 0; to < MLSE_STATES; to++) begin
         if (squares[from][to] != squares[MLSE_STATES-1-from][MLSE_STATES-1-to] ||
             squares[from][to] > SQUARE_HIGH) begin
