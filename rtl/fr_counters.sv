@@ -257,6 +257,65 @@ module fr_counters
 
   a_counts_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(live_counts));
+
+  // Every counter takes exactly its increment up to its top count, stops
+  // there, and restarts from the increment of a clear. The sum is plain and
+  // one bit wider than the widest counter.
+  counts_t increments;
+  counts_t past_increments;
+  logic    past_clear;
+
+  assign increments = {
+    count_t'(count_inc.words),
+    count_t'(count_inc.ffe_sat),
+    count_t'(count_inc.prbs_err),
+    bits_count_t'(count_inc.prbs_bits),
+    count_t'(count_inc.prbs_reseed),
+    count_t'(count_inc.slip_forward),
+    count_t'(count_inc.slip_backward),
+    count_t'(count_inc.dropped)
+  };
+
+  always_ff @(posedge clk) begin
+    past_increments <= increments;
+    past_clear      <= clear;
+  end
+
+  function automatic bits_count_t counted(input bits_count_t value, input bits_count_t increment,
+                                          input logic restart, input int width);
+    logic [BITS_COUNT_W:0] sum;
+    logic [BITS_COUNT_W:0] top;
+    sum = {1'b0, value} + {1'b0, increment};
+    top = ({{BITS_COUNT_W{1'b0}}, 1'b1} << width) - 1'b1;
+    if (restart) begin
+      counted = increment;
+    end else begin
+      counted = bits_count_t'((sum > top) ? top : sum);
+    end
+  endfunction
+
+  function automatic count_t counted_count(input count_t value, input count_t increment,
+                                           input logic restart);
+    counted_count =
+        count_t'(counted(bits_count_t'(value), bits_count_t'(increment), restart, COUNT_W));
+  endfunction
+
+  function automatic counts_t counted_set(input counts_t values, input counts_t steps,
+                                          input logic restart);
+    counted_set.words         = counted_count(values.words, steps.words, restart);
+    counted_set.ffe_sat       = counted_count(values.ffe_sat, steps.ffe_sat, restart);
+    counted_set.prbs_err      = counted_count(values.prbs_err, steps.prbs_err, restart);
+    counted_set.prbs_bits     = counted(values.prbs_bits, steps.prbs_bits, restart, BITS_COUNT_W);
+    counted_set.prbs_reseed   = counted_count(values.prbs_reseed, steps.prbs_reseed, restart);
+    counted_set.slip_forward  = counted_count(values.slip_forward, steps.slip_forward, restart);
+    counted_set.slip_backward = counted_count(values.slip_backward, steps.slip_backward, restart);
+    counted_set.dropped       = counted_count(values.dropped, steps.dropped, restart);
+  endfunction
+
+  a_counts_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> live_counts == counted_set(
+      past_live, past_increments, past_clear
+  ));
 `endif
 
 endmodule
