@@ -380,8 +380,10 @@ where ``z`` and ``d`` are the DFE outputs of section 6.4 and
 (0 after release). ``T`` is exact (``|T| <= 1536*S``, ``12 + log2(S)`` bits).
 ``N_open`` counts the symbols with ``-12 < e_i < 12``. ``T > 0`` means that
 the sampling is early, so the loop raises the code, which samples later. The
-loop update at edge ``t+9`` uses ``T``, ``N_open`` and the valid bit ``v`` of
-the word whose newest ADC word was captured at edge ``t`` (``LOOP_LATENCY``).
+loop update at edge ``t+9`` uses ``T``, ``N_open``, the valid bit ``v`` and the
+line code of the word whose newest ADC word was captured at edge ``t``
+(``LOOP_LATENCY``). The line code is the ``MODE.NRZ`` of the set that the word
+carries (section 6.1).
 
 Loop filter. ``PHASE`` is a 16-bit register with 9 fraction bits in codes, and
 ``pi_code`` is ``PHASE[15:9]`` with no further flop. ``FREQ`` is a 20-bit two's
@@ -396,10 +398,15 @@ sign-extended terms and ``FREQ`` as it stood before the edge,
 
 where the second sum is formed at 22 bits before it saturates. The integral
 term takes ``i = v and open`` (``open`` as defined for the rotation vote
-below) while the line is guarded and ``CDR_FD.KI_OPEN`` is 1, and ``i = v``
-otherwise. The line is guarded unless ``CDR_FD.PAM4_ONLY`` is 1 and the active
-``MODE.NRZ`` is 1, both as they stood before the edge. ``FD_STEP`` is unsigned
+below) when the word is guarded and ``CDR_FD.KI_OPEN`` is 1, and ``i = v``
+otherwise. A word is guarded unless ``CDR_FD.PAM4_ONLY`` is 1, as it stood
+before the edge, and the word's own line code is NRZ. ``FD_STEP`` is unsigned
 and is added with the sign of the vote.
+
+Each word is judged by the guards of its own line code, not by the active
+mode. After an APPLY that changes ``MODE.NRZ`` and lands at edge ``E``, the
+updates up to edge ``E+11`` take words of the old line code, and the first
+word of the new line code reaches the loop at edge ``E+12``.
 
 Manual mode and takeover. While ``LOOP`` is 0, at every edge at which the
 datapath is out of reset, ``PHASE`` takes ``{CDR_MANUAL.CODE, 9'b0}``,
@@ -441,14 +448,14 @@ gives its transitions.
        the vote and clears ``INSIDE``, ``OPEN_RUN`` and ``CLOSED_RUN``
 
 A firing with ``W <= OPEN_RUN < LOCK_WORDS``, with ``OPEN_RUN`` as it stood
-before the firing and ``W`` as ``CDR_LOCK.VOTE_WORDS`` on a guarded line and 0
-otherwise, gives ``vote`` = +1 when
+before the firing and ``W`` as ``CDR_LOCK.VOTE_WORDS`` when the firing word is
+guarded and 0 otherwise, gives ``vote`` = +1 when
 ``ENTRY_NEG`` is 1 and ``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and
 ``EXIT_NEG`` is 1. Every other edge has ``vote`` = 0. The vote enters the
 ``FREQ`` update of the same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
 with the current ``LOCK_WORDS``, so a lower ``LOCK_WORDS`` written while locked
-keeps the bit. A ``VOTE_WORDS`` at or above ``LOCK_WORDS`` turns the vote off on
-a guarded line, and a ``LOCK_WORDS`` raised while a passage runs lets that
+keeps the bit. A ``VOTE_WORDS`` at or above ``LOCK_WORDS`` turns the vote off for
+guarded words, and a ``LOCK_WORDS`` raised while a passage runs lets that
 passage vote if it closes below the new value.
 
 Bring-up. The loop should take over from an unwrapped phase near the middle
@@ -496,7 +503,7 @@ resets to 8 there. In the model, 4 still let PAM4 MLSE starts rotate and 16
 lost the PAM4 pull-in at 200 ppm. An NRZ rotation at 200 ppm can pass the eye
 of a mistuned set in one to three words, and its frequency pull-in needs the
 integral of closed words and those short passages, so ``PAM4_ONLY`` resets to
-1 at 128 symbols and takes both guards off NRZ.
+1 at 128 symbols and takes both guards off NRZ words.
 
 6.7 Output
 ----------

@@ -17,6 +17,7 @@ module fr_cdr
     input  decision_word_t               in_decision,
     input  z_word_t                      in_z,
     input  err_word_t                    in_err,
+    input  logic                         in_nrz,
     output code_t                        pi_code,
     output logic                         slip_forward,
     output logic                         slip_backward,
@@ -31,6 +32,7 @@ module fr_cdr
   logic                           detect_valid;
   logic signed [    DETECT_W-1:0] detect_sum;
   logic        [OPEN_COUNT_W-1:0] detect_open;
+  logic                           detect_nrz;
 
   fr_cdr_detector u_detector (
       .clk        (clk),
@@ -39,9 +41,11 @@ module fr_cdr
       .in_decision(in_decision),
       .in_z       (in_z),
       .in_err     (in_err),
+      .in_nrz     (in_nrz),
       .out_valid  (detect_valid),
       .out_sum    (detect_sum),
-      .out_open   (detect_open)
+      .out_open   (detect_open),
+      .out_nrz    (detect_nrz)
   );
 
   // --------------------------------------------------------------------------
@@ -51,8 +55,8 @@ module fr_cdr
   logic                    guard_ki_open;
   logic [VOTE_WORDS_W-1:0] guard_vote_words;
 
-  // With PAM4_ONLY an NRZ line integrates every word and votes from every passage
-  assign line_guarded     = !(cfg.cdr_pam4_only && cfg.dp.mode.nrz);
+  // With PAM4_ONLY an NRZ word integrates and votes unguarded
+  assign line_guarded     = !(cfg.cdr_pam4_only && detect_nrz);
   assign guard_ki_open    = cfg.cdr_ki_open && line_guarded;
   assign guard_vote_words = line_guarded ? cfg.cdr_vote_words : '0;
 

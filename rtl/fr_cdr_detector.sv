@@ -12,9 +12,11 @@ module fr_cdr_detector
     input  decision_word_t                    in_decision,
     input  z_word_t                           in_z,
     input  err_word_t                         in_err,
+    input  logic                              in_nrz,
     output logic                              out_valid,
     output logic signed    [    DETECT_W-1:0] out_sum,
-    output logic           [OPEN_COUNT_W-1:0] out_open
+    output logic           [OPEN_COUNT_W-1:0] out_open,
+    output logic                              out_nrz
 );
 
   // |t_i| stays below 2^11 even for full-scale 9-bit z, so the word sum fits
@@ -212,6 +214,27 @@ module fr_cdr_detector
   end
 
   // --------------------------------------------------------------------------
+  // Line code
+  // --------------------------------------------------------------------------
+  // The line code of each word travels beside its sum to the loop, where it
+  // picks the guards, because an APPLY moves the active mode while older words
+  // are still in flight.
+  logic stage1_nrz;
+  logic stage2_nrz;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_nrz <= 1'b0;
+      stage2_nrz <= 1'b0;
+      out_nrz    <= 1'b0;
+    end else begin
+      stage1_nrz <= in_nrz;
+      stage2_nrz <= stage1_nrz;
+      out_nrz    <= stage2_nrz;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -234,6 +257,7 @@ module fr_cdr_detector
   logic signed [31:0] sum_reference  [CHECK_DEPTH];
   logic        [31:0] open_reference [CHECK_DEPTH];
   logic               valid_reference[CHECK_DEPTH];
+  logic               nrz_reference  [CHECK_DEPTH];
   logic        [ 1:0] edges_released;
   logic               released;
 
@@ -241,10 +265,12 @@ module fr_cdr_detector
     sum_reference[0]   <= word_sum(term);
     open_reference[0]  <= 32'($countones(open_eye));
     valid_reference[0] <= in_valid;
+    nrz_reference[0]   <= in_nrz;
     for (int index = 1; index < CHECK_DEPTH; index++) begin
       sum_reference[index]   <= sum_reference[index-1];
       open_reference[index]  <= open_reference[index-1];
       valid_reference[index] <= valid_reference[index-1];
+      nrz_reference[index]   <= nrz_reference[index-1];
     end
   end
 
@@ -272,6 +298,10 @@ module fr_cdr_detector
   a_open_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       released && out_valid |-> 32'(out_open) == open_reference[CHECK_DEPTH-1]);
+
+  a_nrz_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released && out_valid |-> out_nrz == nrz_reference[CHECK_DEPTH-1]);
 
   a_three_stages :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -271,6 +271,7 @@ module fr_top
       .in_decision  (dfe_decision),
       .in_z         (dfe_z),
       .in_err       (dfe_err),
+      .in_nrz       (dfe_cfg.mode.nrz),
       .pi_code      (pi_code),
       .slip_forward (slip_forward),
       .slip_backward(slip_backward),

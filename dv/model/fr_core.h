@@ -369,12 +369,14 @@ typedef struct {
   int        saturated;
 } fr_aligned_word;
 
-/* detector output of one accepted ADC word on its way to the loop */
+/* detector output of one accepted ADC word on its way to the loop, with the
+ * line code of its own set */
 typedef struct {
   int64_t edge;
   int     valid;
   int     detector;
   int     open;
+  int     nrz;
 } fr_loop_entry;
 
 /* registers that act when written, as the datapath sees them */
@@ -395,7 +397,22 @@ typedef struct {
   int      open_run;
   int      closed_run;
   int      locked;
+  int      held;
+  int      vote;
 } fr_loop_state;
+
+/* the last update, as the testbench reads it */
+typedef struct {
+  int update;
+  int valid;
+  int nrz;
+  int open;
+  int held;
+  int ended;
+  int run;
+  int sign;
+  int vote;
+} fr_loop_trace;
 
 typedef struct {
   int symbols;
@@ -412,7 +429,6 @@ typedef struct {
   uint32_t    prbs_ctrl;
   fr_cdr_regs cdr;
   fr_cdr_regs cdr_before;
-  uint32_t    mode_before;
   uint32_t    written;
   uint32_t    adapt_ctrl;
   uint32_t    adapt_step;
@@ -438,6 +454,7 @@ typedef struct {
 
   /* clock recovery */
   fr_loop_state loop;
+  fr_loop_trace loop_trace;
   int           unwrapped;
   int           last_code;
   int           first_word;

@@ -129,6 +129,14 @@
  * sample is one of the zero samples held after release, and for every slot
  * when fr_rx_valid is 0. fr_afe_lost counts the symbols skipped by backward
  * slips of the AFE since fr_model_new, one a slip.
+ *
+ * fr_rx_loop_trace(m, f) describes the loop update of the last edge, for
+ * tests that check the loop guards word by word. The fields are 0 update
+ * (the loop ran closed at this edge), 1 valid, 2 the word's NRZ bit, 3 open
+ * (N_open >= OPEN_MIN), 4 integral held by KI_OPEN, 5 the word ended a
+ * passage, 6 OPEN_RUN before the word, 7 the vote the passage's signs give
+ * (-1, 0 or +1) and 8 the vote applied. Every field is 0 at an edge without
+ * a closed-loop update.
  * ------------------------------------------------------------------------- */
 
 #ifdef __cplusplus
@@ -156,6 +164,7 @@ long long fr_rx_symbol(void *m, int slot);
 int       fr_rx_code(void *m);
 int       fr_rx_pready(void *m);
 int       fr_rx_apb_wait(void *m, int write, int addr);
+int       fr_rx_loop_trace(void *m, int field);
 
 #ifdef __cplusplus
 }

@@ -153,3 +153,14 @@ int fr_rx_pready(void *m) {
 int fr_rx_apb_wait(void *m, int write, int addr) {
   return fr_rxm_apb_wait(&((fr_model *)m)->rx, write, (uint32_t)addr);
 }
+
+/* One field of the loop update at the last edge, in the order of
+ * fr_loop_trace, or 0 for a field that does not exist */
+int fr_rx_loop_trace(void *m, int field) {
+  const fr_loop_trace *trace = &((fr_model *)m)->rx.loop_trace;
+  const int fields[] = {trace->update, trace->valid, trace->nrz, trace->open, trace->held,
+                        trace->ended, trace->run, trace->sign, trace->vote};
+
+  if (field < 0 || field >= (int)(sizeof fields / sizeof fields[0])) return 0;
+  return fields[field];
+}

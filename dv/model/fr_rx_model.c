@@ -83,7 +83,6 @@ void fr_rxm_reset(fr_rx_model *rxm) {
   rxm->cdr.lock = FR_CDR_LOCK_RESET(rxm->symbols);
   rxm->cdr.afe_latency = FR_AFE_LATENCY_RESET;
   rxm->cdr_before = rxm->cdr;
-  rxm->mode_before = rxm->active.mode;
   for (int i = 0; i < FR_QUEUE; i++) rxm->slip_edge[i] = -1;
 
   rxm->adapt_ctrl = FR_ADAPT_CTRL_RESET;
@@ -597,6 +596,7 @@ static void accept(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) 
   loop->valid = aligned;
   loop->detector = aligned ? out.detector : 0;
   loop->open = aligned ? out.open : 0;
+  loop->nrz = set.nrz;
   rxm->loop_count++;
   if (!aligned) return;
 
@@ -621,8 +621,8 @@ static int field_of(uint32_t value, int shift, uint32_t mask) {
   return (int)((value >> shift) & mask);
 }
 
-/* Returns the loop registers as they act on the line. With PAM4_ONLY an NRZ
- * line integrates every word and votes from every passage. */
+/* Returns the loop registers as they act on one word. With PAM4_ONLY an NRZ
+ * word integrates and votes unguarded. */
 fr_cdr_regs fr_loop_guard(const fr_cdr_regs *regs, uint32_t mode) {
   fr_cdr_regs guarded = *regs;
 
@@ -687,6 +687,8 @@ void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_en
   int64_t phase_sum;
   int fired = 0;
 
+  loop->held = 0;
+  loop->vote = 0;
   if (!(regs->ctrl & FR_CDR_CTRL_LOOP)) {
     loop->phase = (uint32_t)field_of(regs->manual, 0, FR_CDR_MANUAL_CODE_MASK) << CODE_SHIFT;
     loop->freq = 0;
@@ -697,8 +699,9 @@ void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_en
   if (word->valid) fired = fr_loop_vote(loop, word->detector, word->open, open_min, lock_words, close_words, vote_words);
 
   /* With KI_OPEN a closed word leaves the integral alone */
-  integral = (word->valid ? (detector >> ki) : 0);
-  if ((regs->fd & FR_CDR_FD_KI_OPEN) && word->open < open_min) integral = 0;
+  loop->held = word->valid && (regs->fd & FR_CDR_FD_KI_OPEN) && word->open < open_min;
+  loop->vote = fired;
+  integral = (word->valid && !loop->held) ? (detector >> ki) : 0;
 
   /* both updates use FREQ from before the edge */
   phase_sum = (int64_t)loop->phase + (word->valid ? (detector >> kp) : 0) + (loop->freq >> FREQ_TO_PHASE);
@@ -708,19 +711,36 @@ void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_en
   loop->locked = loop->inside && loop->open_run >= lock_words;
 }
 
-/* The detector output of the word captured nine edges ago reaches the loop */
+/* The detector output of the word captured nine edges ago reaches the loop
+ * and is judged by the guards of its own line code */
 static void update_loop(fr_rx_model *rxm) {
   fr_loop_entry *head = &rxm->loop_queue[rxm->loop_head];
-  fr_loop_entry word = {0, 0, 0, 0};
+  fr_loop_entry word = {0, 0, 0, 0, 0};
+  fr_loop_state before = rxm->loop;
+  fr_loop_trace *trace = &rxm->loop_trace;
   fr_cdr_regs regs;
+  int exit_neg;
 
   if (rxm->loop_count > 0 && head->edge == rxm->edge) {
     word = *head;
     rxm->loop_head = (rxm->loop_head + 1) % FR_QUEUE;
     rxm->loop_count--;
   }
-  regs = fr_loop_guard(&rxm->cdr_before, rxm->mode_before);
+  regs = fr_loop_guard(&rxm->cdr_before, word.nrz ? FR_MODE_NRZ : 0);
   fr_loop_step(&rxm->loop, &regs, &word);
+
+  /* trace */
+  if (!(regs.ctrl & FR_CDR_CTRL_LOOP)) return;
+  exit_neg = rxm->loop.exit_neg;
+  trace->update = 1;
+  trace->valid = word.valid;
+  trace->nrz = word.nrz;
+  trace->open = word.open >= field_of(regs.fd, FR_CDR_FD_OPEN_MIN_SHIFT, FR_CDR_FD_OPEN_MIN_MASK);
+  trace->held = rxm->loop.held;
+  trace->ended = before.inside && !rxm->loop.inside;
+  trace->run = before.open_run;
+  trace->sign = (before.entry_neg && !exit_neg) ? 1 : (!before.entry_neg && exit_neg) ? -1 : 0;
+  trace->vote = rxm->loop.vote;
 }
 
 /* A slip raised at this edge applies to the ADC word captured AFE_LATENCY
@@ -773,7 +793,6 @@ static void adapt(fr_rx_model *rxm) {
 static void end_edge(fr_rx_model *rxm) {
   rxm->active_history[rxm->edge % (FR_APPLY_LATENCY + 1)] = rxm->active;
   rxm->cdr_before = rxm->cdr;
-  rxm->mode_before = rxm->active.mode;
   rxm->adapt_ctrl_before = rxm->adapt_ctrl;
   rxm->adapt_step_before = rxm->adapt_step;
   rxm->hist_run_before = rxm->hist_run;
@@ -787,6 +806,8 @@ static void end_edge(fr_rx_model *rxm) {
 
 void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   int was_in_reset = rxm->in_reset;
+
+  memset(&rxm->loop_trace, 0, sizeof rxm->loop_trace);
 
   /* reset synchronizer */
   if (rxm->sync_edges < FR_SYNC_EDGES) {
