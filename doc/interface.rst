@@ -443,16 +443,26 @@ gives its transitions.
      - ``CLOSED_RUN`` = 0, ``OPEN_RUN`` = min(``OPEN_RUN`` + 1, ``LOCK_WORDS``)
    * - ``INSIDE`` = 1
      - closed
-     - ``EXIT_NEG`` = neg on the first closed word of a run, then
-       ``CLOSED_RUN`` + 1. The ``CLOSE_WORDS``-th closed word in a row fires
-       the vote and clears ``INSIDE``, ``OPEN_RUN`` and ``CLOSED_RUN``
+     - ``EXIT_NEG`` = neg when ``CLOSED_RUN`` is 0. The word fires the vote
+       when ``CLOSED_RUN`` + 1 >= ``CLOSE_WORDS``, and the firing clears
+       ``INSIDE``, ``OPEN_RUN`` and ``CLOSED_RUN``. Otherwise
+       ``CLOSED_RUN`` = ``CLOSED_RUN`` + 1
+
+A ``CLOSE_WORDS`` lowered to ``CLOSED_RUN`` or below during a run of closed
+words therefore fires on the next closed word, and a raised one lengthens the
+run.
 
 A firing with ``W <= OPEN_RUN < LOCK_WORDS``, with ``OPEN_RUN`` as it stood
 before the firing and ``W`` as ``CDR_LOCK.VOTE_WORDS`` when the firing word is
-guarded and 0 otherwise, gives ``vote`` = +1 when
-``ENTRY_NEG`` is 1 and ``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and
-``EXIT_NEG`` is 1. Every other edge has ``vote`` = 0. The vote enters the
-``FREQ`` update of the same edge. ``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
+guarded and 0 otherwise, gives ``vote`` = +1 when ``ENTRY_NEG`` is 1 and
+``EXIT_NEG`` is 0, and -1 when ``ENTRY_NEG`` is 0 and ``EXIT_NEG`` is 1, with
+``EXIT_NEG`` as it stands after the firing word. At a ``CLOSE_WORDS`` of 1
+(or 0) the first closed word fires, so its own sign is the exit sign. Every
+other edge has ``vote`` = 0. The vote enters the ``FREQ`` update of the same
+edge. An ``FD_STEP`` of 0 makes every vote add 0 to ``FREQ``, and the vote
+state still runs as the table gives it, so ``CDR_LOCKED`` works as usual.
+
+``STATUS.CDR_LOCKED`` is ``INSIDE`` and ``OPEN_RUN >= LOCK_WORDS``
 with the current ``LOCK_WORDS``, so a lower ``LOCK_WORDS`` written while locked
 keeps the bit. A ``VOTE_WORDS`` at or above ``LOCK_WORDS`` turns the vote off for
 guarded words, and a ``LOCK_WORDS`` raised while a passage runs lets that
@@ -467,7 +477,14 @@ because manual updates are made only out of reset and a single step of 64
 reads as -64 and puts ``u`` on the floor of the window.
 
 Resets. ``rst_n`` clears every register of the loop. A datapath reset holds
-``PHASE`` and clears ``FREQ``, the vote state and the detector history.
+``PHASE`` and clears ``FREQ``, the vote state and the detector history. The
+clear follows the update at the edge ``E`` where the write that sets
+``DP_RESET`` lands (section 3), so a read of ``CDR_FREQ`` or ``STATUS`` that
+lands after edge ``E`` shows ``FREQ`` and ``CDR_LOCKED`` as 0 until updates
+after the release change them. After a release that lands at edge ``E`` the
+first update is made at edge ``E+3``, the edge at which the first ADC word is
+accepted, so a manual code written during the reset shows on ``pi_code``
+after edge ``E+3``.
 
 The first pre-cursor FFE tap (tap ``p-1``) is not adapted while ``LOOP`` is 1,
 because the loop and that tap would chase the same zero crossing (section
@@ -913,7 +930,7 @@ the same names.
      - ``CDR_FD``
      - RW
      - build
-     - [15:0] ``FD_STEP`` (0 turns the vote off), [23:16] ``OPEN_MIN``,
+     - [15:0] ``FD_STEP``, [23:16] ``OPEN_MIN``,
        [27:24] ``CLOSE_WORDS``, [28] ``KI_OPEN``, [29] ``PAM4_ONLY``
    * - 0x06C
      - ``CDR_LOCK``
