@@ -9,6 +9,24 @@ localparam int LOCK_HOLD_FROM = 3000;
 localparam int LOCK_RMS_FROM = 4000;
 localparam int LOCK_CLOCKS = 12000;
 
+// Loop update of the last edge in the model, fields as fr_loop_trace
+import "DPI-C" function int fr_rx_loop_trace(
+  input chandle model,
+  input int     field
+);
+
+typedef enum int {
+  TRACE_UPDATE,
+  TRACE_VALID,
+  TRACE_NRZ,
+  TRACE_OPEN,
+  TRACE_HELD,
+  TRACE_ENDED,
+  TRACE_RUN,
+  TRACE_SIGN,
+  TRACE_VOTE
+} loop_trace_field_t;
+
 class fr_tb_cdr_tests extends fr_tb_tests;
 
   // verilog_format: off
@@ -1311,6 +1329,310 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   endtask
 
   // ==========================================================================
+  // Line-code switches under the running loop
+  // ==========================================================================
+  // The loop tracks the lock channel at +-200 ppm while APPLY switches the
+  // line code both ways, with the transmitter switched a few clocks before or
+  // after, and PAM4_ONLY is changed at half time. Before that, a datapath
+  // reset lands with an APPLY (odd seeds) or the release does (even seeds).
+  // At every closed-loop update the testbench takes the word's line code from
+  // the APPLY edges (the set of the ADC word captured LOOP_LATENCY edges
+  // before) and the guards from CDR_FD and CDR_LOCK as they stood before the
+  // edge, and checks the held integral and the vote of the model's update.
+  // The design follows the model bit for bit through pi_code and the CDR_FREQ
+  // and CDR_PHASE reads. An update is decisive when the active mode would
+  // have judged it otherwise, and the PAM4_ONLY half must have some.
+  //
+  // Words detected in the wrong line code while the transmitter and the
+  // receiver disagree kick the phase through the proportional term, so the
+  // largest error is only reported, and the run must keep the RMS target and
+  // make no sampler move. At 16 symbols 200 ppm is a drift of 0.4 code a
+  // clock, which the phase path holds without a rotation, so votes are only
+  // counted there.
+  localparam int SWITCHES = 12;
+  localparam int WORD_CODE_LAG = APPLY_LATENCY + LOOP_LATENCY;
+  localparam data_t CDR_FD_PAM4_ONLY = 32'h2000_0000;
+  localparam data_t CDR_FD_KI_OPEN = 32'h1000_0000;
+
+  typedef struct {
+    int held[2];
+    int votes[2];
+    int words[2];
+    int decisive_held;
+    int decisive_votes;
+    int old_words;
+  } guard_counts_t;
+
+  // verilog_format: off
+  fr_tb_apb_item mode_items     [$];
+  bit            mode_item_nrz  [$];
+  int            mode_edges     [$];
+  bit            mode_nrz       [$];
+  fr_tb_apb_item fd_items       [$];
+  int            fd_edges       [$];
+  data_t         fd_values      [$];
+  guard_counts_t guard_counts   [2];
+  bit            line_nrz;
+  int            switch_edge;
+  int            switch_lead;
+  // verilog_format: on
+
+  // Landed APPLY and CDR_FD writes join the edge lists
+  function void take_landings();
+    while (mode_items.size() > 0 && mode_items[0].done) begin
+      mode_edges.push_back(mode_items[0].edge_landed);
+      mode_nrz.push_back(mode_item_nrz[0]);
+      void'(mode_items.pop_front());
+      void'(mode_item_nrz.pop_front());
+    end
+    while (fd_items.size() > 0 && fd_items[0].done) begin
+      fd_edges.push_back(fd_items[0].edge_landed);
+      fd_values.push_back(fd_items[0].wdata);
+      void'(fd_items.pop_front());
+    end
+  endfunction
+
+  function bit nrz_after(int at_edge);
+    bit nrz = 1'b0;
+    foreach (mode_edges[i]) if (mode_edges[i] <= at_edge) nrz = mode_nrz[i];
+    return nrz;
+  endfunction
+
+  function data_t fd_after(int at_edge);
+    data_t value = cdr_fd_reset();
+    foreach (fd_edges[i]) if (fd_edges[i] <= at_edge) value = fd_values[i];
+    return value;
+  endfunction
+
+  // Held integral and vote of one update under the guards of a line code
+  function void judge(bit nrz, data_t fd, bit open, bit ended, int run, int sign, output bit held,
+                      output int vote);
+    bit guarded;
+    int vote_words;
+    int lock_words;
+    guarded    = !((fd & CDR_FD_PAM4_ONLY) != 0 && nrz);
+    vote_words = guarded ? int'(cdr_lock_reset() >> 16 & 32'h3F) : 0;
+    lock_words = int'(cdr_lock_reset() & 32'h3FF);
+    held       = !open && guarded && (fd & CDR_FD_KI_OPEN) != 0;
+    vote       = ended && run >= vote_words && run < lock_words ? sign : 0;
+  endfunction
+
+  function void check_update();
+    bit    own;
+    bit    active;
+    data_t fd;
+    bit    open;
+    bit    ended;
+    int    run;
+    int    sign;
+    bit    held[2];
+    int    vote[2];
+    int    half;
+    take_landings();
+    if (fr_rx_loop_trace(model, TRACE_UPDATE) == 0 || fr_rx_loop_trace(model, TRACE_VALID) == 0)
+      return;
+    own    = nrz_after(edge_count - WORD_CODE_LAG);
+    active = nrz_after(edge_count - 1);
+    fd     = fd_after(edge_count - 1);
+    open   = fr_rx_loop_trace(model, TRACE_OPEN) != 0;
+    ended  = fr_rx_loop_trace(model, TRACE_ENDED) != 0;
+    run    = fr_rx_loop_trace(model, TRACE_RUN);
+    sign   = fr_rx_loop_trace(model, TRACE_SIGN);
+    judge(own, fd, open, ended, run, sign, held[0], vote[0]);
+    judge(active, fd, open, ended, run, sign, held[1], vote[1]);
+    require(fr_rx_loop_trace(model, TRACE_NRZ) == int'(own), $sformatf(
+            "edge %0d: the word reaching the loop carries NRZ %0d, its set has %0d",
+            edge_count,
+            fr_rx_loop_trace(model, TRACE_NRZ),
+            own
+            ));
+    require(fr_rx_loop_trace(model, TRACE_HELD) == int'(held[0]) &&
+                fr_rx_loop_trace(model, TRACE_VOTE) == vote[0], $sformatf(
+            "edge %0d: %s word, open %0d, run %0d: held %0d vote %0d, its guards give %0d and %0d",
+            edge_count,
+            own ? "NRZ" : "PAM4",
+            open,
+            run,
+            fr_rx_loop_trace(model, TRACE_HELD),
+            fr_rx_loop_trace(model, TRACE_VOTE),
+            held[0],
+            vote[0]
+            ));
+    half = (fd & CDR_FD_PAM4_ONLY) != 0 ? 1 : 0;
+    guard_counts[half].words[own]++;
+    if (held[0]) guard_counts[half].held[own]++;
+    if (vote[0] != 0) guard_counts[half].votes[own]++;
+    if (own != active) guard_counts[half].old_words++;
+    if (held[0] != held[1]) guard_counts[half].decisive_held++;
+    if (vote[0] != vote[1]) guard_counts[half].decisive_votes++;
+  endfunction
+
+  task step(int count = 1);
+    repeat (count) begin
+      cycles(1);
+      check_update();
+    end
+  endtask
+
+  task wait_item(fr_tb_apb_item item);
+    while (!item.done) step();
+  endtask
+
+  // Runs with CDR_FREQ, CDR_PHASE and STATUS read throughout
+  task run_checked(int clocks);
+    fr_tb_apb_item item;
+    int            last_edge;
+    addr_t         addr;
+    last_edge = edge_count + clocks;
+    while (edge_count < last_edge) begin
+      case (rng.range(0, 3))
+        0, 1:    addr = FR_CDR_FREQ;
+        2:       addr = FR_CDR_PHASE;
+        default: addr = FR_STATUS;
+      endcase
+      item = post(1'b0, addr, 0, 0, 0, rng.range(0, 6));
+      wait_item(item);
+    end
+  endtask
+
+  function fr_tb_apb_item post_apply(bit nrz, data_t ctrl);
+    fr_tb_apb_item item;
+    void'(post(1'b1, FR_MODE, nrz ? MODE_NRZ : 0, 4'hF, 0, 0));
+    item = post(1'b1, FR_CTRL, ctrl | CTRL_APPLY, 4'hF, 0, 0);
+    mode_items.push_back(item);
+    mode_item_nrz.push_back(nrz);
+    return item;
+  endfunction
+
+  task write_fd(data_t value);
+    fr_tb_apb_item item;
+    item = post(1'b1, FR_CDR_FD, value, 4'hF, 0, 0);
+    fd_items.push_back(item);
+    wait_item(item);
+  endtask
+
+  // The transmitter leads the first word of the new set by lead clocks, or
+  // follows it when lead is negative
+  task switch_line_code(bit nrz, int lead);
+    fr_tb_apb_item item;
+    real           largest;
+    real           rms;
+    if (switch_edge > 0) begin
+      phase_figures(switch_edge, edge_count - 1, largest, rms);
+      $display("tb: switch to %s at edge %0d, transmitter lead %0d: largest error %.4f UI up to the next",
+               line_nrz ? "NRZ" : "PAM4", switch_edge, switch_lead, largest);
+    end
+    if (lead > 0) begin
+      set_transmitter(nrz, 1'b0, 1'b0);
+      step(lead);
+    end
+    item = post_apply(nrz, 0);
+    wait_item(item);
+    switch_edge = item.edge_landed;
+    switch_lead = lead;
+    void'(fr_model_true_phase(model));
+    if (lead <= 0) begin
+      step(APPLY_LATENCY - lead);
+      set_transmitter(nrz, 1'b0, 1'b0);
+    end
+    line_nrz = nrz;
+  endtask
+
+  task test_cdr_line_code();
+    fr_tb_apb_item item;
+    data_t         fd;
+    data_t         status;
+    real           true_phases[2];
+    real           largest;
+    real           rms;
+    real           dummy;
+    int            settled;
+    int            first_half;
+    start_lock_link();
+    true_phases[0] = true_phase;
+    first_half     = seed % 2;
+    fd             = first_half != 0 ? cdr_fd_reset() | CDR_FD_PAM4_ONLY :
+                                       cdr_fd_reset() & ~CDR_FD_PAM4_ONLY;
+    mode_edges.push_back(0);
+    mode_nrz.push_back(1'b0);
+    line_nrz = 1'b0;
+    write_fd(fd);
+    set_loop(1'b1);
+    run_checked(rng.range(200, 400));
+
+    // Datapath reset with an APPLY to NRZ, released with a second APPLY on
+    // even seeds
+    set_transmitter(1'b1, 1'b0, 1'b0);
+    if (seed % 2 == 1) begin
+      item = post_apply(1'b1, CTRL_DP_RESET);
+      wait_item(item);
+      note_dp_reset(item, 1'b1);
+      step(rng.range(2, 20));
+      item = post_dp_reset(1'b0, 1'b0, 0);
+    end else begin
+      item = post_dp_reset(1'b1, 1'b0, 0);
+      wait_item(item);
+      note_dp_reset(item, 1'b1);
+      step(rng.range(2, 20));
+      item = post_apply(1'b1, 0);
+    end
+    wait_item(item);
+    note_dp_reset(item, 1'b0);
+    line_nrz      = 1'b1;
+    takeover_edge = item.edge_landed;
+    true_phases[1] = fr_model_true_phase(model);
+    run_checked(LOCK_HOLD_FROM);
+
+    // Switches both ways, PAM4_ONLY changed at half time
+    for (int round = 0; round < SWITCHES; round++) begin
+      if (round == SWITCHES / 2) write_fd(fd ^ CDR_FD_PAM4_ONLY);
+      if (line_nrz) switch_line_code(1'b0, rng.range(1, 6));
+      else switch_line_code(1'b1, rng.range(-5, 5));
+      run_checked(rng.range(150, 400));
+    end
+    run_checked(200);
+
+    // Figures over the tracking run
+    phase_figures(takeover_edge + LOCK_HOLD_FROM, edge_count - 1, largest, dummy);
+    phase_figures(takeover_edge + LOCK_RMS_FROM, edge_count - 1, dummy, rms);
+    settled = settle_edge(takeover_edge + 1, edge_count - 1, LOCK_BOUND) - takeover_edge;
+    $display(
+        "tb: line-code switches, %0d symbols, %0d ppm, true phase %.4f UI in PAM4 and %.4f UI in NRZ: within 1/16 UI from clock %0d, largest error %.4f UI from clock %0d, RMS %.4f UI from clock %0d to %0d",
+        SYMBOLS, ppm, true_phases[0], true_phases[1], settled, largest, LOCK_HOLD_FROM, rms,
+        LOCK_RMS_FROM, edge_count - 1 - takeover_edge);
+    for (int half = 0; half < 2; half++) begin
+      $display(
+          "tb: PAM4_ONLY %0d: %0d PAM4 and %0d NRZ words, held %0d and %0d, votes %0d and %0d, %0d words of a replaced line code, %0d held and %0d votes decided by the word's own line code",
+          half, guard_counts[half].words[0], guard_counts[half].words[1],
+          guard_counts[half].held[0], guard_counts[half].held[1], guard_counts[half].votes[0],
+          guard_counts[half].votes[1], guard_counts[half].old_words,
+          guard_counts[half].decisive_held, guard_counts[half].decisive_votes);
+      require(guard_counts[half].words[0] > 0 && guard_counts[half].words[1] > 0, $sformatf(
+              "PAM4_ONLY %0d saw no word of one line code", half));
+      require(guard_counts[half].old_words > 0, $sformatf(
+              "PAM4_ONLY %0d: no update judged a word of a replaced line code", half));
+    end
+    require(guard_counts[1].decisive_held + guard_counts[1].decisive_votes > 0,
+            "no update where the word's own line code decided the guards");
+    require(guard_counts[0].held[0] + guard_counts[0].held[1] + guard_counts[1].held[0] > 0,
+            "no integral was held");
+    if (SYMBOLS >= 32) begin
+      require(guard_counts[0].votes[0] + guard_counts[0].votes[1] + guard_counts[1].votes[0] +
+                  guard_counts[1].votes[1] > 0, "no vote");
+    end
+    require(rms <= RMS_BOUND, $sformatf(
+            "RMS phase error %.4f UI from clock %0d, the target is 1/32 UI", rms, LOCK_RMS_FROM));
+
+    item = post(1'b0, FR_STATUS, 0, 0, 0, 0);
+    wait_item(item);
+    status = item.rdata;
+    require((status & STATUS_CDR_LOCKED) != 0, "CDR_LOCKED low at the end of the switches");
+    step(RX_LATENCY + DETECT_DELAY + COUNT_LATENCY + 8);
+    check_accounting(1'b0, takeover_edge + LOCK_HOLD_FROM);
+    pass(4000);
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function void setup();
@@ -1345,6 +1667,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_cdr_registers":                            lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_close_words":                              lock_channel(-200, 1'b1);
       "tb_freq_saturation":                          lock_channel(0, 1'b1);
+      "tb_cdr_line_code":                            lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_random_cdr": begin
         lock_channel(rng.range(-200, 200), 1'b1);
         set_mismatch();
@@ -1374,6 +1697,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_random_cdr":                               test_random_cdr();
       "tb_close_words":                              test_close_words();
       "tb_freq_saturation":                          test_freq_saturation();
+      "tb_cdr_line_code":                            test_cdr_line_code();
       default:                                       super.run();
     endcase
   endtask
