@@ -335,11 +335,16 @@ changed rules against the requirements and the specification.
        words of the old line code, so a short PAM4 passage can vote or an NRZ
        word can be held from the integral
      - Medium
-     - None in this release. The guard follows the active mode, as section
-       6.6 states, and the model does the same. Carrying each word's line
-       code with its detector sum would remove it
-     - Listed in the known issues. No test switches the line code while the
-       loop runs
+     - The word's ``MODE.NRZ`` travels with its detector sum through the
+       three detector stages, and each update takes the guards of the line
+       code of the word it judges (section 6.6). The model carries the line
+       code in the same way
+     - ``tb_cdr_line_code`` on 8 seeds at 16 symbols and one at 128, which
+       switches the line code both ways under the running loop with
+       ``PAM4_ONLY`` set and clear, checks the held integral and the vote of
+       every update against the word's own line code, and counts the updates
+       that the active mode would have judged otherwise. ``a_nrz_with_word``
+       checks the detector stages
    * - L6
      - The bring-up text gave a passage of at least 17 words at 16 symbols,
        while ``VOTE_WORDS`` resets to 24 there
@@ -371,7 +376,7 @@ changed rules against the requirements and the specification.
        set, the edge of the first update after a release, and whether the
        vote state runs with ``FD_STEP`` at 0
      - Low
-     - Open. The model and the RTL agree on each, bit for bit, but the
-       specification does not say
+     - Each rule is now given in section 6.6. The behaviour of the RTL and
+       the model was kept, because each is what a user of the loop expects
      - ``tb_cdr_registers``, ``tb_close_words`` and ``tb_cdr_reset``,
        against the model
