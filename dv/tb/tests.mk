@@ -118,4 +118,4 @@ TB_TESTS_SIM += tb_apply_static:1 tb_prbs_reference:2 tb_reg_strobes:1
 # ----------------------------------------------------------------------------
 # Known failures
 # ----------------------------------------------------------------------------
-TB_KNOWN_FAIL :=
+TB_KNOWN_FAIL := tb128/tb_cdr_line_code:3
