@@ -402,6 +402,37 @@ which is compared with the design at every edge through ``pi_code`` and the
 live registers. The loop has a single set of gains, and the acquisition
 register of earlier releases and its test are gone.
 
+The ``tb_cdr_spec_`` tests also run a clock recovery written in the testbench
+from section 6.6 alone. It trims, orders, slips and aligns the samples that
+the testbench sends, runs the FFE and the DFE on them with the settings that
+the testbench wrote, and forms the detector sums, the loop update, the vote
+and the lock indicator. It predicts ``pi_code`` at every edge and every read
+of ``CDR_PHASE``, ``CDR_FREQ``, ``STATUS.CDR_LOCKED``, ``CDR_MANUAL``,
+``CDR_CTRL``, ``CDR_FD`` and ``CDR_LOCK``, and a test fails on the first
+difference with the edge, the expected and the seen value. It runs with the
+adaptation disabled. Where section 6.6 leaves a rule open, the reference
+takes the reading below, and a ``tb_cdr_spec_`` test of its own checks it.
+
+.. list-table:: Readings of the clock recovery reference
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Open rule
+     - Reading
+   * - First loop update after a release landing at ``R``
+     - Edge ``R + 3``, the first edge whose state before it has
+       ``DP_IN_RESET`` at 0 (``tb_cdr_spec_release``)
+   * - Update at the edge at which ``DP_RESET`` is set
+     - A normal update with the word that reaches the loop there, and
+       ``FREQ`` and the vote state cleared from the next edge
+       (``tb_cdr_spec_dp_reset``, ``tb_cdr_spec_release``)
+   * - Exit sign at a ``CLOSE_WORDS`` of 1
+     - The sign of the closed word that fires (``tb_cdr_spec_exit_sign``)
+   * - ``CLOSE_WORDS`` lowered under a running exit run
+     - The next closed word fires (``tb_cdr_spec_close_lowered``)
+   * - Vote state with ``FD_STEP`` at 0
+     - It runs, so ``CDR_LOCKED`` still shows lock (``tb_cdr_spec_vote_off``)
+
 .. list-table:: Clock recovery
    :header-rows: 1
    :widths: 26 40 34
@@ -435,6 +466,35 @@ register of earlier releases and its test are gone.
      - None
    * - Datapath reset and ``rst_n`` while tracking
      - ``tb_cdr_reset``, ``tb_slip_after_dp_reset``, ``tb_slip_after_rst_n``
+     - None
+   * - Detector, loop filter and lock indicator against the testbench's
+       reference, lock from a random phase at +200 and -200 ppm
+     - ``tb_cdr_spec_lock_pam4`` (also at 128 symbols),
+       ``tb_cdr_spec_lock_nrz``
+     - None
+   * - ``KI_OPEN``, ``VOTE_WORDS``, ``PAM4_ONLY`` and ``LOCK_WORDS`` at their
+       reset values and at others, changed under the loop, against the
+       reference
+     - ``tb_cdr_spec_guards`` (eight cases by seed)
+     - None
+   * - Closed eye while tracking (noise or a wrong ``h1``), against the
+       reference
+     - ``tb_cdr_spec_closed_eye``
+     - None
+   * - Manual mode, takeover, gains and manual writes under the loop, against
+       the reference
+     - ``tb_cdr_spec_manual``
+     - None
+   * - Datapath resets, a back-to-back reset and release and ``rst_n`` while
+       tracking, against the reference
+     - ``tb_cdr_spec_dp_reset``
+     - None
+   * - ``FREQ`` saturation at both limits, against the reference
+     - ``tb_cdr_spec_freq_saturation``
+     - None
+   * - The readings of the table above
+     - ``tb_cdr_spec_exit_sign``, ``tb_cdr_spec_close_lowered``,
+       ``tb_cdr_spec_vote_off``, ``tb_cdr_spec_release``
      - None
 
 The mistuned bring-up tests run at 16 symbols. At 128 symbols only
@@ -678,6 +738,9 @@ top-level tests and against its own reading of the specification by
 own expected values (``tb_trim_extremes``, ``tb_order_align``,
 ``tb_ffe_cursor_shift``, ``tb_apply_static``, ``tb_slip_static``,
 ``tb_rx_bit_order``, ``tb_prbs_bad_words``, ``tb_prbs_reference`` and
-``tb_reg_strobes``) give those two readings a third one.
+``tb_reg_strobes``) and the ``tb_cdr_spec_`` tests of section 3.9 give those
+two readings a third one. The clock recovery reference runs with the
+adaptation disabled, so the loop with adapting taps is compared with the
+model only.
 ``CNT_PRBS_BITS_HI`` stays 0 in every top-level test for the same reason as
 the saturation, because its first count needs 2^32 checked bits.

@@ -51,7 +51,7 @@ module fr_tb;
 
   localparam int DATA_CHUNKS = WORD_BITS / 32;
 
-  fr_tb_unit_tests env;
+  fr_tb_cdr_spec  env;
   apb_phase_t     apb_phase;
   fr_tb_apb_item  apb_active;
   int             apb_idle_left;
@@ -310,6 +310,7 @@ module fr_tb;
 
       // Slip tracker, the word this edge captured, and the next AFE word
       env.track_pi_code(pi_code, env.edge_count, !rst_at_edge);
+      env.cdr_spec_edge(adc_sample, pi_code, landed ? apb_active : null, !rst_at_edge);
       env.accept_word(env.edge_count);
       drive_afe(code_before, pi_code, twin_code_before,
                 env.twin != null ? fr_rx_code(env.twin) : 0, env.edge_count + 1);

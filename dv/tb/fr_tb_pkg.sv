@@ -579,5 +579,6 @@ package fr_tb_pkg;
   `include "fr_tb_mode_tests.svh"
   `include "fr_tb_adapt_tests.svh"
   `include "fr_tb_unit_tests.svh"
+  `include "fr_tb_cdr_spec.svh"
 
 endpackage

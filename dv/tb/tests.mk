@@ -115,6 +115,23 @@ TB_TESTS_128 += tb_order_align:3 tb_ffe_cursor_shift:3 tb_apply_static:3 tb_slip
 TB_TESTS_SIM += tb_apply_static:1 tb_prbs_reference:2 tb_reg_strobes:1
 
 # ----------------------------------------------------------------------------
+# Clock recovery against the testbench's own reference
+# ----------------------------------------------------------------------------
+# Closed-loop tests on eight seeds, and the rules that the specification
+# leaves open on two. Runs at 200 ppm take +200 on odd seeds and -200 on even.
+TB_CDR_SPEC := tb_cdr_spec_lock_pam4 tb_cdr_spec_lock_nrz tb_cdr_spec_guards \
+               tb_cdr_spec_closed_eye tb_cdr_spec_manual tb_cdr_spec_dp_reset \
+               tb_cdr_spec_freq_saturation
+
+TB_CDR_SPEC_OPEN := tb_cdr_spec_exit_sign tb_cdr_spec_close_lowered tb_cdr_spec_vote_off \
+                    tb_cdr_spec_release
+
+TB_TESTS_16 += $(foreach test,$(TB_CDR_SPEC),$(foreach seed,$(TB_LOCK_SEEDS),$(test):$(seed))) \
+               $(foreach test,$(TB_CDR_SPEC_OPEN),$(test):1 $(test):2)
+
+TB_TESTS_128 += tb_cdr_spec_lock_pam4:1
+
+# ----------------------------------------------------------------------------
 # Known failures
 # ----------------------------------------------------------------------------
 TB_KNOWN_FAIL :=
