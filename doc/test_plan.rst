@@ -475,7 +475,8 @@ takes the reading below, and a ``tb_cdr_spec_`` test of its own checks it.
    * - ``KI_OPEN``, ``VOTE_WORDS``, ``PAM4_ONLY`` and ``LOCK_WORDS`` at their
        reset values and at others, changed under the loop, against the
        reference
-     - ``tb_cdr_spec_guards`` (eight cases by seed)
+     - ``tb_cdr_spec_guards`` (eight cases by seed, two of which fire votes
+       with ``OPEN_RUN`` at ``VOTE_WORDS``)
      - None
    * - Closed eye while tracking (noise or a wrong ``h1``), against the
        reference

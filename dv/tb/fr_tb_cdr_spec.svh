@@ -60,6 +60,7 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
   int          spec_fires_past;
   int          spec_votes_up;
   int          spec_votes_down;
+  int          spec_votes_at_bound;
   int          spec_clamp_high;
   int          spec_clamp_low;
   int          spec_manual_edges;
@@ -75,21 +76,22 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     spec_on = test_name.len() > 12 && test_name.substr(0, 11) == "tb_cdr_spec_";
     register_table(rows);
     foreach (rows[i]) if (!rows[i].read_only) spec_mask[rows[i].addr] = rows[i].writable;
-    spec_updates       = 0;
-    spec_words         = 0;
-    spec_open_words    = 0;
-    spec_integral_held = 0;
-    spec_fires         = 0;
-    spec_fires_past    = 0;
-    spec_votes_up      = 0;
-    spec_votes_down    = 0;
-    spec_clamp_high    = 0;
-    spec_clamp_low     = 0;
-    spec_manual_edges  = 0;
-    spec_reset_edges   = 0;
-    spec_locked_edges  = 0;
-    spec_reads         = 0;
-    spec_codes         = 0;
+    spec_updates        = 0;
+    spec_words          = 0;
+    spec_open_words     = 0;
+    spec_integral_held  = 0;
+    spec_fires          = 0;
+    spec_fires_past     = 0;
+    spec_votes_up       = 0;
+    spec_votes_down     = 0;
+    spec_votes_at_bound = 0;
+    spec_clamp_high     = 0;
+    spec_clamp_low      = 0;
+    spec_manual_edges   = 0;
+    spec_reset_edges    = 0;
+    spec_locked_edges   = 0;
+    spec_reads          = 0;
+    spec_codes          = 0;
     spec_reset();
   endfunction
 
@@ -375,6 +377,7 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
       if (!spec_entry_neg && spec_exit_neg) vote = -1;
     end
     spec_fires++;
+    if (vote != 0 && spec_open_run == least) spec_votes_at_bound++;
     if (vote > 0) spec_votes_up++;
     if (vote < 0) spec_votes_down++;
     spec_inside     = 1'b0;
@@ -528,9 +531,10 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
         "tb: %s: %0d codes and %0d register reads against the clock recovery reference, %0d loop updates, %0d manual and %0d reset edges",
         what, spec_codes, spec_reads, spec_updates, spec_manual_edges, spec_reset_edges);
     $display(
-        "tb: %s: %0d aligned words, %0d open, %0d with the integral held, %0d firings (%0d past a lowered CLOSE_WORDS), %0d votes up, %0d down, FREQ clamped %0d high %0d low, %0d locked edges",
+        "tb: %s: %0d aligned words, %0d open, %0d with the integral held, %0d firings (%0d past a lowered CLOSE_WORDS), %0d votes up, %0d down (%0d at the VOTE_WORDS bound), FREQ clamped %0d high %0d low, %0d locked edges",
         what, spec_words, spec_open_words, spec_integral_held, spec_fires, spec_fires_past,
-        spec_votes_up, spec_votes_down, spec_clamp_high, spec_clamp_low, spec_locked_edges);
+        spec_votes_up, spec_votes_down, spec_votes_at_bound, spec_clamp_high, spec_clamp_low,
+        spec_locked_edges);
   endfunction
 
   function void spec_require_checked(int least_reads);
@@ -641,6 +645,10 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     $display("tb: at clock %0d: KI_OPEN %0d VOTE_WORDS %0d LOCK_WORDS %0d",
              edge_count - takeover_edge, ki_open, vote_words, lock_words);
 
+    // Cases 3 and 7 set VOTE_WORDS to the open run of each exit run under
+    // moderate noise, so that passages fire at the VOTE_WORDS bound
+    if (spec_case == 3 || spec_case == 7) spec_vote_bound(lock_words, 1000);
+
     // Case 7 changes the guards every few hundred clocks from then on, and a
     // noisy stretch closes the eye once
     noise_edge = edge_count + rng.range(300, 1200);
@@ -667,9 +675,40 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     spec_require_checked(SPEC_LOCK_CLOCKS / 8);
     require(spec_fires > 0 && spec_open_words < spec_words, $sformatf(
             "%0d passages ended, %0d closed words", spec_fires, spec_words - spec_open_words));
+    if (spec_case == 3 || spec_case == 7) begin
+      require(spec_votes_at_bound > 0, "no vote fired with OPEN_RUN at VOTE_WORDS");
+    end
     drain();
     check_accounting(1'b1);
     pass(SPEC_LOCK_CLOCKS / 2);
+  endtask
+
+  task spec_vote_bound(int lock_words, int clocks);
+    fr_tb_apb_item item;
+    int            until_edge;
+    int            aimed;
+    until_edge = edge_count + clocks;
+    aimed      = -1;
+    model_set("noise_rms", 3.0);
+    while (edge_count < until_edge) begin
+      if (spec_inside && spec_closed_run > 0 && spec_open_run < 64 && spec_open_run != aimed) begin
+        aimed = spec_open_run;
+        item = post(
+            1'b1,
+            FR_CDR_LOCK,
+            spec_lock_word(
+                lock_words, aimed + (rng.chance(25) ? 1 : 0)
+            ),
+            4'hF,
+            0,
+            0
+        );
+        finish(item);
+      end else begin
+        cycles(1);
+      end
+    end
+    model_set("noise_rms", 1.0);
   endtask
 
   // ==========================================================================
