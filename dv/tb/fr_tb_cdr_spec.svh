@@ -499,6 +499,23 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     cycles(10);
   endtask
 
+  // A manual step that keeps the unwrapped phase 32 codes inside the slip
+  // window. After tracking, u can lie outside that band, and the step then
+  // goes back toward it, because no random step would stay inside.
+  task spec_move_code(int largest_step);
+    int lowest;
+    int highest;
+    int step;
+    lowest  = CODE_WINDOW_LOW + 32 - code_unwrapped;
+    highest = CODE_WINDOW_HIGH - 33 - code_unwrapped;
+    if (lowest < -largest_step) lowest = -largest_step;
+    if (highest > largest_step) highest = largest_step;
+    if (lowest > highest) step = code_unwrapped < 64 ? largest_step : -largest_step;
+    else step = rng.range(lowest, highest);
+    write(FR_CDR_MANUAL, data_t'((code_unwrapped + step) & 32'h7F), 4'hF, 0);
+    cycles(2);
+  endtask
+
   // Reads of the loop registers until an edge, each checked by the reference
   task spec_track(int until_edge, int idle_most = 8);
     data_t value;
@@ -766,13 +783,13 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     set = lock_config();
     spec_bring_up(set, rng.range(0, SYMBOLS - 1));
     for (int i = 0; i < 12; i++) begin
-      move_code(30);
+      spec_move_code(30);
       spec_track(edge_count + rng.range(2, 12));
     end
 
     // Takeovers at random codes and gains, manual writes under the loop
     for (int round = 0; round < 6; round++) begin
-      move_code(40);
+      spec_move_code(40);
       cycles(rng.range(0, 4));
       if (rng.chance(50)) set_loop(1'b1);
       else set_loop(1'b1, cdr_ctrl_word(1'b0, rng.range(0, 6), rng.range(0, 7)));
@@ -991,7 +1008,7 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
       note_dp_reset(items[0], 1'b1);
       finish(items[2]);
       set_loop(1'b0);
-      move_code(20);
+      spec_move_code(20);
       spec_track(edge_count + rng.range(2, 10));
       items[0] = post_dp_reset(1'b0, 1'b0, 0);
       note_dp_reset(items[0], 1'b0);
