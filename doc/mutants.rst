@@ -213,6 +213,9 @@ afterwards. The command was:
 
 ``make mutant-draw`` prints the draw again from the present RTL. It gives the
 same lines only while the candidates of every unit are unchanged.
+The table gives each line's number in the present RTL. Mutant 30 moved from
+line 291 to 292 of ``fr_top.sv`` when the clock recovery gained the line code
+of each word as a port, and the other 29 lines have not moved.
 
 4 Running
 =========
@@ -504,7 +507,7 @@ clock recovery files.
    * - 30
      - ``top``
      - datapath
-     - ``fr_top.sv:291``
+     - ``fr_top.sv:292``
      - ``adapt_live.mlse_a   = cfg.dp.mlse_a;``
      - ``adapt_live.mlse_a   = cfg.dp.dfe_h1;``
      - ``tb16/tb_adapt_apply_mlse:1``
