@@ -341,6 +341,13 @@ class fr_tb_env;
   task move_code(int largest_step);
     int step;
     int target;
+
+    // No step can reach the window from a code this far out, and the loop below
+    // would spin without time advancing, out of the watchdog's reach
+    if (code_unwrapped + largest_step < CODE_WINDOW_LOW + 32 ||
+        code_unwrapped - largest_step >= CODE_WINDOW_HIGH - 32)
+      fail($sformatf("manual step from unwrapped code %0d cannot reach the slip window",
+                     code_unwrapped));
     do begin
       step   = rng.range(-largest_step, largest_step);
       target = code_unwrapped + step;
