@@ -493,15 +493,20 @@ takes the reading below, and a ``tb_cdr_spec_`` test of its own checks it.
    * - ``FREQ`` saturation at both limits, against the reference
      - ``tb_cdr_spec_freq_saturation``
      - None
+   * - Guards of each word by its own line code across PAM4 and NRZ switches
+       under the running loop, ``PAM4_ONLY`` set and cleared
+     - ``tb_cdr_line_code`` (8 seeds at 16 symbols, seed 3 at 128)
+     - None
    * - The readings of the table above
      - ``tb_cdr_spec_exit_sign``, ``tb_cdr_spec_close_lowered``,
        ``tb_cdr_spec_vote_off``, ``tb_cdr_spec_release``
      - None
 
-The mistuned bring-up tests run at 16 symbols. At 128 symbols only
-``tb_adapt_pam4_mlse`` on seed 3 runs, and it is a known failure in
-``TB_KNOWN_FAIL`` (7 backward slips at the reset values of the clock
-recovery).
+The mistuned bring-up tests run at 16 symbols. At 128 symbols
+``tb_adapt_pam4_mlse`` runs on seed 3 with no slip allowed, and
+``tb_cdr_line_code`` on seed 3 is a known failure in ``TB_KNOWN_FAIL``
+(the phase rotates when the line code switches every 150 to 400 clocks with
+``PAM4_ONLY`` cleared).
 
 3.10 Adaptation and eye histogram
 ---------------------------------
