@@ -43,28 +43,37 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
+# Each tool and size is one job, and every job runs even when another fails.
+LINT_STEPS := $(foreach size,$(SIZES),lint-verilator-$(size) lint-slang-$(size))
+
 lint:
-	@set -e; \
-	for size in $(SIZES); do \
-	  echo "lint $$size: verilator"; \
-	  $(VERILATOR) --quiet --lint-only -Wall --top-module $(TOP) $(LINT_WAIVE) \
-	    -f $(call RTL_LIST,$$size) $(MACRO_MODELS); \
-	  echo "lint $$size: slang"; \
-	  $(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$$size) $(MACRO_MODELS); \
-	done
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(LINT_STEPS)
+
+lint-verilator-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) --quiet --lint-only -Wall --top-module $(TOP) $(LINT_WAIVE) \
+	  -f $(call RTL_LIST,$*) $(MACRO_MODELS)
+
+lint-slang-%:
+	@echo "lint $*: slang"
+	@$(SLANG) --quiet --top $(TOP) -Werror -f $(call RTL_LIST,$*) $(MACRO_MODELS)
 
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# One job a size, as for lint
+ELAB_STEPS := $(addprefix elab-,$(SIZES))
+
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; \
-	for size in $(SIZES); do \
-	  echo "elab $$size"; \
-	  if ! $(call ELAB,$(call RTL_LIST,$$size)) > $(BUILD)/elab/$$size.log 2>&1; then \
-	    cat $(BUILD)/elab/$$size.log; \
-	    exit 1; \
-	  fi; \
-	done
+	@mkdir -p $(BUILD)/elab
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(ELAB_STEPS)
+
+elab-%:
+	@echo "elab $*"
+	@if ! $(call ELAB,$(call RTL_LIST,$*)) > $(BUILD)/elab/$*.log 2>&1; then \
+	  cat $(BUILD)/elab/$*.log; \
+	  exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -112,7 +121,12 @@ COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-u
 # ignores
 COVER_RUN = +verilator+coverage+file+$(COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
-VERILATOR_TB = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+# Parallelism of a Verilator call made on its own. The test graph keeps the
+# grouping of the C++ files but leaves the compiles to its job server.
+VERILATOR_JOBS = -j $(JOBS)
+GRAPH_JOBS     = VERILATOR_JOBS='--output-groups $(JOBS)'
+
+VERILATOR_TB = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                -Wno-fatal --x-assign unique --x-initial unique \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
                $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
@@ -125,7 +139,7 @@ TB_RUN_ARGS = +test=$(1) +seed=$(2)
 DFE_UNIT_LIST := dv/unit/dfe/dfe_unit.f
 DFE_UNIT_DIR  := $(BUILD)/unit_dfe
 
-VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_DFE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                 -Wno-fatal --x-assign unique --x-initial unique \
                 +define+FR_SYMBOLS=16 --top-module tb_dfe \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
@@ -137,7 +151,7 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 SLIP_UNIT_LIST := dv/unit/slip/slip_unit.f
 SLIP_UNIT_DIR   = $(BUILD)/unit_slip$(1)
 
-VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  $(2) --top-module tb_slip \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
@@ -153,7 +167,7 @@ $(MLSE_DPI_OBJ): dv/unit/mlse/tb_mlse_dpi.c $(MODEL_H)
 	@mkdir -p $(@D)
 	$(CC) $(CFLAGS) -fPIC $(addprefix -I,$(C_INCLUDES)) -c -o $@ $<
 
-VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  +define+FR_SYMBOLS=$(1) --top-module tb_mlse \
                  -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
@@ -166,7 +180,7 @@ ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
 ADAPT_UNIT_WAIVE := dv/unit/adapt/adapt_lint.vlt
 ADAPT_UNIT_DIR    = $(BUILD)/unit_adapt$(1)
 
-VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                   -Wno-fatal --x-assign unique --x-initial unique \
                   +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
@@ -177,7 +191,7 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
 HIST_UNIT_DIR   = $(BUILD)/unit_hist$(1)
 
-VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_HIST = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Wno-fatal --x-assign unique --x-initial unique \
                  +define+FR_SYMBOLS=$(1) --top-module tb_hist \
                  -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
@@ -188,7 +202,7 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 COUNTERS_UNIT_LIST := dv/unit/counters/counters_unit.f
 COUNTERS_UNIT_DIR  := $(BUILD)/unit_counters
 
-VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                      -Wno-fatal --x-assign unique --x-initial unique \
                      +define+FR_SYMBOLS=16 --top-module tb_counters \
                      -Mdir $(COUNTERS_UNIT_DIR) -o Vtb_counters \
@@ -201,6 +215,7 @@ VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert -j $(JOBS) \
 RECORD = record() { \
            label=$$1; line=$$2; shift 2; \
            log=$(TEST_DIR)/$$(echo $$label | tr '/:' '__').log; \
+           start=$$(date +%s); \
            if "$$@" > $$log 2>&1 && \
               { [ -z "$$line" ] || \
                 awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
@@ -210,170 +225,159 @@ RECORD = record() { \
              result=fail; \
            fi; \
            echo "$$label $$result" >> $(RESULTS); \
-           printf '  %-40s %s\n' "$$label" $$result; \
+           printf '  %-40s %-4s %5d s\n' "$$label" $$result $$(( $$(date +%s) - start )); \
          }
-
-# slot: waits until fewer than JOBS runs are in the background, so that the
-# runs of a list share the cores. Each list ends with a wait.
-SLOT = running=0; \
-       slot() { \
-         if [ $$running -ge $(JOBS) ]; then wait -n; running=$$((running - 1)); fi; \
-         running=$$((running + 1)); \
-       }
 
 # build LABEL COMMAND..: a build that its tests need. A failed build is shown
 # with its log, and its tests then fail for want of the binary.
 BUILD_STEP = build() { \
                label=$$1; shift; \
                log=$(TEST_DIR)/build_$$label.log; \
-               if ! "$$@" > $$log 2>&1; then \
+               start=$$(date +%s); \
+               if "$$@" > $$log 2>&1; then \
+                 printf '  %-40s %-4s %5d s\n' "build $$label" done $$(( $$(date +%s) - start )); \
+               else \
                  echo "  build $$label failed, see $$log"; \
                  tail -20 $$log; \
                fi; \
              }
 
-test:
-	@rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR); : > $(RESULTS)
-	@$(MAKE) --no-print-directory test-build
-	@$(MAKE) --no-print-directory test-unit
-	@$(MAKE) --no-print-directory test-model
-	@$(MAKE) --no-print-directory test-tb TB_SIZE=16 TB_WORDS="$(TB_TESTS_16)"
-	@$(MAKE) --no-print-directory test-tb TB_SIZE=128 TB_WORDS="$(TB_TESTS_128)"
-	@$(MAKE) --no-print-directory test-sim
-	@$(MAKE) --no-print-directory test-summary
+# ----------------------------------------------------------------------------
+# Test graph
+# ----------------------------------------------------------------------------
+# make test runs every build and every run as a job of one make -j graph, so
+# that each bench's runs start as soon as its own build is done. The builds
+# call Verilator without -j, and their compiles then take their slots from
+# the graph's job server, which keeps JOBS processes busy at any time and
+# bounds the builds in flight, and with them the memory, to JOBS.
+TEST_BENCHES := unit_mlse128 tb128 tb16 unit_mlse16 unit_slip128 unit_dfe unit_hist16 \
+                unit_adapt16 unit_adapt128 unit_hist128 unit_slip16 unit_counters unit_slip4
 
-.PHONY: test-build test-unit test-model test-tb test-sim test-summary
+BENCH_COMMAND_tb16          = $(call VERILATOR_TB,16)
+BENCH_COMMAND_tb128         = $(call VERILATOR_TB,128)
+BENCH_COMMAND_unit_dfe      = $(VERILATOR_DFE)
+BENCH_COMMAND_unit_slip16   = $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16)
+BENCH_COMMAND_unit_slip4    = $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4)
+BENCH_COMMAND_unit_slip128  = $(call VERILATOR_SLIP,128,+define+FR_SYMBOLS=128)
+BENCH_COMMAND_unit_mlse16   = $(call VERILATOR_MLSE,16)
+BENCH_COMMAND_unit_mlse128  = $(call VERILATOR_MLSE,128)
+BENCH_COMMAND_unit_adapt16  = $(call VERILATOR_ADAPT,16)
+BENCH_COMMAND_unit_adapt128 = $(call VERILATOR_ADAPT,128)
+BENCH_COMMAND_unit_hist16   = $(call VERILATOR_HIST,16)
+BENCH_COMMAND_unit_hist128  = $(call VERILATOR_HIST,128)
+BENCH_COMMAND_unit_counters = $(VERILATOR_COUNTERS)
 
-# Verilator builds, side by side
-test-build:
-	@echo "builds"
-	@$(BUILD_STEP); \
-	rm -f $(DFE_UNIT_DIR)/Vtb_dfe $(call SLIP_UNIT_DIR,16)/Vtb_slip \
-	  $(call SLIP_UNIT_DIR,4)/Vtb_slip $(call SLIP_UNIT_DIR,128)/Vtb_slip \
-	  $(BUILD)/tb16/Vtb $(BUILD)/tb128/Vtb \
-	  $(call MLSE_UNIT_DIR,16)/Vtb_mlse $(call MLSE_UNIT_DIR,128)/Vtb_mlse \
-	  $(call ADAPT_UNIT_DIR,16)/Vtb_adapt $(call ADAPT_UNIT_DIR,128)/Vtb_adapt \
-	  $(call HIST_UNIT_DIR,16)/Vtb_hist $(call HIST_UNIT_DIR,128)/Vtb_hist \
-	  $(COUNTERS_UNIT_DIR)/Vtb_counters; \
-	build model $(MAKE) --no-print-directory $(MODEL_LIB) $(MLSE_DPI_OBJ); \
-	build unit_dfe $(VERILATOR_DFE) & \
-	build unit_slip16 $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16) & \
-	build unit_slip4 $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4) & \
-	build unit_slip128 $(call VERILATOR_SLIP,128,+define+FR_SYMBOLS=128) & \
-	build unit_mlse16 $(call VERILATOR_MLSE,16) & \
-	build unit_mlse128 $(call VERILATOR_MLSE,128) & \
-	build unit_adapt16 $(call VERILATOR_ADAPT,16) & \
-	build unit_adapt128 $(call VERILATOR_ADAPT,128) & \
-	build unit_hist16 $(call VERILATOR_HIST,16) & \
-	build unit_hist128 $(call VERILATOR_HIST,128) & \
-	build unit_counters $(VERILATOR_COUNTERS) & \
-	build tb16 $(call VERILATOR_TB,16) & \
-	build tb128 $(call VERILATOR_TB,128) & \
-	wait
+# Benches that link the model
+MODEL_BENCHES := tb16 tb128 unit_mlse16 unit_mlse128
 
-# DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches
-test-unit:
-	@echo "unit testbenches"
-	@mkdir -p $(COVER_DATA)
-	@$(RECORD); \
-	record unit/dfe "PASS tb_dfe" $(DFE_UNIT_DIR)/Vtb_dfe +verilator+seed+1 \
-	  +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe); \
-	for size in 16 4 128; do \
-	  for seed in 1 2; do \
-	    record unit/slip$$size:$$seed "PASS tb_slip" $(BUILD)/unit_slip$$size/Vtb_slip \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      $(call COVER_RUN,unit/slip$${size}:$${seed}); \
-	  done; \
-	done; \
-	for size in 16 128; do \
-	  for seed in 1 2; do \
-	    record unit/mlse$$size:$$seed "PASS tb_mlse" $(BUILD)/unit_mlse$$size/Vtb_mlse \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      $(call COVER_RUN,unit/mlse$${size}:$${seed}); \
-	  done; \
-	  for seed in 1 2; do \
-	    record unit/adapt$$size:$$seed "PASS tb_adapt" $(call ADAPT_UNIT_DIR,$$size)/Vtb_adapt \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      $(call COVER_RUN,unit/adapt$${size}:$${seed}); \
-	  done; \
-	  for seed in 1 2; do \
-	    record unit/hist$$size:$$seed "PASS tb_hist" $(call HIST_UNIT_DIR,$$size)/Vtb_hist \
-	      +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      $(call COVER_RUN,unit/hist$${size}:$${seed}); \
-	  done; \
-	done; \
-	for seed in 1 2; do \
-	  record unit/counters:$$seed "PASS tb_counters" $(COUNTERS_UNIT_DIR)/Vtb_counters \
-	    +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    $(call COVER_RUN,unit/counters:$${seed}); \
-	done
+# Unit testbench of a build (unit_slip16 is slip) and the binary of a build
+unit_bench   = $(patsubst %16,%,$(patsubst %128,%,$(patsubst %4,%,$(1:unit_%=%))))
+bench_binary = $(BUILD)/$(1)/$(if $(filter tb%,$(1)),Vtb,Vtb_$(call unit_bench,$(1)))
+bench_stamp  = $(TEST_DIR)/$(1).built
 
-# C-only target programs of the model
-test-model:
-	@echo "model targets"
-	@$(RECORD); $(BUILD_STEP); $(SLOT); \
-	for target in $(TARGETS); do \
-	  rm -f $(MODEL_DIR)/$$target; \
-	  build $$target $(CC) $(CFLAGS) $(addprefix -I,$(C_INCLUDES)) \
-	    -o $(MODEL_DIR)/$$target dv/model/$$target.c $(MODEL_LIB) -lm; \
-	  slot; record model/$$target '' $(MODEL_DIR)/$$target & \
-	done; \
-	wait
+# The test and seed of a test:seed word
+word_test = $(firstword $(subst :, ,$(1)))
+word_seed = $(lastword $(subst :, ,$(1)))
 
-# Top-level testbench in Verilator
-# Verilator takes a seed of 0 as a request for a fresh one, so the seeds of the
-# lists start at 1.
-test-tb:
-	@echo "testbench at $(TB_SIZE) symbols"
-	@mkdir -p $(COVER_DATA)
-	@$(RECORD); \
-	if [ -z "$(strip $(TB_WORDS))" ]; then \
-	  record tb$(TB_SIZE)/TB_TESTS_$(TB_SIZE) '' false; \
-	  exit 0; \
-	fi; \
-	$(SLOT); \
-	for word in $(TB_WORDS); do \
-	  name=$${word%%:*}; seed=$${word##*:}; \
-	  slot; record tb$(TB_SIZE)/$$word "TEST PASSED $$name $$seed" \
-	    $(BUILD)/tb$(TB_SIZE)/Vtb $(call TB_RUN_ARGS,$$name,$$seed) \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    $(call COVER_RUN,tb$(TB_SIZE)/$${name}:$${seed}) & \
-	done; \
-	wait
+# $(call TEST_RULE,LABEL,PREREQUISITES,LINE,COMMAND): one recorded run
+define TEST_RULE
+run/$(subst :,.,$(1)): $(2)
+	@$$(RECORD); record $(1) "$(strip $(3))" $(4)
+TEST_LABELS += $(1)
+endef
+
+# A failed build leaves no binary behind, so its runs fail too. A failed
+# model leaves its benches unbuilt, and their runs fail for want of a result.
+$(TEST_DIR)/model.built: $(MODEL_LIB) $(MLSE_DPI_OBJ)
+	@touch $@
+
+$(foreach bench,$(MODEL_BENCHES),$(call bench_stamp,$(bench))): $(TEST_DIR)/model.built
+
+$(TEST_DIR)/%.built:
+	@$(BUILD_STEP); rm -f $(call bench_binary,$*); build $* $(BENCH_COMMAND_$*); touch $@
+
+# Unit testbenches, two seeds each except the DFE's
+UNIT_RUNS := $(foreach bench,mlse128 adapt128 hist128 slip128 mlse16 adapt16 hist16 slip16 slip4 \
+               counters,unit/$(bench):1 unit/$(bench):2)
+
+$(eval $(call TEST_RULE,unit/dfe,$(call bench_stamp,unit_dfe),PASS tb_dfe,\
+  $(call bench_binary,unit_dfe) +verilator+seed+1 +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe)))
+
+$(foreach word,$(UNIT_RUNS),$(eval $(call TEST_RULE,$(word),\
+  $(call bench_stamp,$(subst /,_,$(call word_test,$(word)))),\
+  PASS tb_$(call unit_bench,$(notdir $(call word_test,$(word)))),\
+  $(call bench_binary,$(subst /,_,$(call word_test,$(word)))) +seed=$(call word_seed,$(word)) \
+  +verilator+seed+$(call word_seed,$(word)) +verilator+rand+reset+2 $(call COVER_RUN,$(word)))))
+
+# C-only target programs of the model, compiled in their own jobs
+$(foreach target,$(TARGETS),$(eval $(call TEST_RULE,model/$(target),$(TEST_DIR)/model.built,,\
+  sh -c '$(CC) $(CFLAGS) $(addprefix -I,$(C_INCLUDES)) -o $(MODEL_DIR)/$(target) \
+  dv/model/$(target).c $(MODEL_LIB) -lm && exec $(MODEL_DIR)/$(target)')))
+
+# Top-level testbench in Verilator. Verilator takes a seed of 0 as a request
+# for a fresh one, so the seeds of the lists start at 1.
+$(foreach size,$(SIZES),$(foreach word,$(TB_TESTS_$(size)),$(eval $(call TEST_RULE,tb$(size)/$(word),\
+  $(call bench_stamp,tb$(size)),TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
+  $(call bench_binary,tb$(size)) $(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word))) \
+  +verilator+seed+$(call word_seed,$(word)) +verilator+rand+reset+2 \
+  $(call COVER_RUN,tb$(size)/$(word))))))
 
 # Top-level testbench in the simulator, at 16 symbols, then the DFE, slip
 # stage, MLSE, adaptation and histogram unit testbenches there, one seed each
 SIM_UNIT_SEED := 1
 
-test-sim:
-	@echo "testbench in the simulator"
-	@$(RECORD); \
-	if [ -z "$(strip $(TB_TESTS_SIM))" ]; then \
-	  record sim/TB_TESTS_SIM '' false; \
-	  exit 0; \
-	fi; \
-	for word in $(TB_TESTS_SIM); do \
-	  name=$${word%%:*}; seed=$${word##*:}; \
-	  record sim/$$word "TEST PASSED $$name $$seed" \
-	    $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)); \
-	done; \
-	seed=$(SIM_UNIT_SEED); \
-	record sim/dfe16:$$seed "PASS tb_dfe" \
-	  $(call SIM_UNIT,tb_dfe,$(DFE_UNIT_LIST),,,FR_SYMBOLS=16,$$seed); \
-	record sim/slip16:$$seed "PASS tb_slip" \
-	  $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=16,$$seed,+seed=$$seed); \
-	record sim/slip4:$$seed "PASS tb_slip" \
-	  $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=4 FR_GROUPS=4,$$seed,+seed=$$seed); \
-	record sim/mlse16:$$seed "PASS tb_mlse" \
-	  $(call SIM_UNIT,tb_mlse,$(MLSE_UNIT_LIST),dv/unit/mlse/tb_mlse_dpi.c $(MODEL_C),$(C_INCLUDES),FR_SYMBOLS=16,$$seed,+seed=$$seed); \
-	record sim/adapt16:$$seed "PASS tb_adapt" \
-	  $(call SIM_UNIT,tb_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=16,$$seed,+seed=$$seed); \
-	record sim/hist16:$$seed "PASS tb_hist" \
-	  $(call SIM_UNIT,tb_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=16,$$seed,+seed=$$seed)
+$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),,\
+  TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
+  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),\
+    $(call word_seed,$(word)),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
-# A known failure matches the whole label or the part behind the folder.
+$(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),,PASS tb_dfe,\
+  $(call SIM_UNIT,tb_dfe,$(DFE_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED))))
+$(eval $(call TEST_RULE,sim/slip16:$(SIM_UNIT_SEED),,PASS tb_slip,\
+  $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
+$(eval $(call TEST_RULE,sim/slip4:$(SIM_UNIT_SEED),,PASS tb_slip,\
+  $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=4 FR_GROUPS=4,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
+$(eval $(call TEST_RULE,sim/mlse16:$(SIM_UNIT_SEED),,PASS tb_mlse,\
+  $(call SIM_UNIT,tb_mlse,$(MLSE_UNIT_LIST),dv/unit/mlse/tb_mlse_dpi.c $(MODEL_C),$(C_INCLUDES),\
+    FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
+$(eval $(call TEST_RULE,sim/adapt16:$(SIM_UNIT_SEED),,PASS tb_adapt,\
+  $(call SIM_UNIT,tb_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
+$(eval $(call TEST_RULE,sim/hist16:$(SIM_UNIT_SEED),,PASS tb_hist,\
+  $(call SIM_UNIT,tb_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
+
+# An emptied list fails instead of passing with no runs
+$(foreach list,TB_TESTS_16 TB_TESTS_128 TB_TESTS_SIM,$(if $(strip $($(list))),,\
+  $(eval $(call TEST_RULE,$(list),,,false))))
+
+# ----------------------------------------------------------------------------
+# Test targets
+# ----------------------------------------------------------------------------
+# The builds come first, longest first, so that the 128-symbol builds are
+# never left to start last.
+.PHONY: test test-build test-runs test-summary $(addprefix run/,$(subst :,.,$(TEST_LABELS)))
+
+test:
+	@rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR) $(COVER_DATA); : > $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) test-runs $(GRAPH_JOBS); \
+	status=$$?; \
+	$(MAKE) --no-print-directory test-summary && exit $$status
+
+test-runs: $(foreach bench,$(TEST_BENCHES),$(call bench_stamp,$(bench))) \
+           $(addprefix run/,$(subst :,.,$(TEST_LABELS)))
+
+# Every build again, without runs
+test-build:
+	@mkdir -p $(TEST_DIR); rm -f $(TEST_DIR)/*.built
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(GRAPH_JOBS) \
+	  $(foreach bench,$(TEST_BENCHES),$(call bench_stamp,$(bench)))
+
+# A known failure matches the whole label or the part behind the folder. A
+# run that left no result fails.
 test-summary:
 	@passed=0; failed=0; blocking=0; \
+	for label in $(TEST_LABELS); do \
+	  if ! grep -q "^$$label " $(RESULTS); then echo "FAILED: $$label (no result)"; blocking=$$((blocking + 1)); fi; \
+	done; \
 	while read label result; do \
 	  known=no; \
 	  for entry in $(TB_KNOWN_FAIL); do \
