@@ -121,6 +121,13 @@ COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-u
 # ignores
 COVER_RUN = +verilator+coverage+file+$(COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
+# C++ optimization of the generated model and the runtime library. The top
+# level compiles and runs faster at -O1 than at Verilator's -Os. The unit
+# testbenches run for seconds, so they are compiled without optimization.
+TB_OPT        := -O1
+UNIT_OPT      := -O0
+VERILATOR_OPT  = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
+
 # Parallelism of a Verilator call made on its own. The test graph keeps the
 # grouping of the C++ files but leaves the compiles to its job server.
 VERILATOR_JOBS = -j $(JOBS)
@@ -130,7 +137,7 @@ VERILATOR_TB = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                -Wno-fatal --x-assign unique --x-initial unique \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
                $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
-               $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
+               $(abspath $(MODEL_LIB)) -LDFLAGS -lm $(call VERILATOR_OPT,$(TB_OPT)) \
                $(call COVER_OPTS,tb$(1))
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
@@ -144,6 +151,7 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                 +define+FR_SYMBOLS=16 --top-module tb_dfe \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
                 $(LINT_WAIVE) -f $(DFE_UNIT_LIST) \
+                $(call VERILATOR_OPT,$(UNIT_OPT)) \
                 $(call COVER_OPTS,unit_dfe)
 
 # Slip stage unit testbench, at the layout and product sizes and the size of
@@ -156,6 +164,7 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  $(2) --top-module tb_slip \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST) \
+                 $(call VERILATOR_OPT,$(UNIT_OPT)) \
                  $(call COVER_OPTS,unit_slip$(1))
 
 # MLSE unit testbench at both sizes, with the model's sliding block over DPI
@@ -173,6 +182,7 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
                  $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
+                 $(call VERILATOR_OPT,$(UNIT_OPT)) \
                  $(call COVER_OPTS,unit_mlse$(1))
 
 # Adaptation unit testbench, at the layout and product sizes
@@ -185,6 +195,7 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                   +define+FR_SYMBOLS=$(1) --top-module tb_adapt \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
                   $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST) \
+                  $(call VERILATOR_OPT,$(UNIT_OPT)) \
                   $(call COVER_OPTS,unit_adapt$(1))
 
 # Histogram unit testbench, at the layout and product sizes
@@ -196,6 +207,7 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  +define+FR_SYMBOLS=$(1) --top-module tb_hist \
                  -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
                  $(LINT_WAIVE) -f $(HIST_UNIT_LIST) \
+                 $(call VERILATOR_OPT,$(UNIT_OPT)) \
                  $(call COVER_OPTS,unit_hist$(1))
 
 # Counters unit testbench, at narrow widths that saturate in a short run
@@ -207,6 +219,7 @@ VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                      +define+FR_SYMBOLS=16 --top-module tb_counters \
                      -Mdir $(COUNTERS_UNIT_DIR) -o Vtb_counters \
                      $(LINT_WAIVE) -f $(COUNTERS_UNIT_LIST) \
+                     $(call VERILATOR_OPT,$(UNIT_OPT)) \
                      $(call COVER_OPTS,unit_counters)
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
