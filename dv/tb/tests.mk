@@ -72,6 +72,11 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
 # ----------------------------------------------------------------------------
 # Product size, 128 symbols a clock
 # ----------------------------------------------------------------------------
+# Most random runs are made at 16 symbols. The list below holds what the word
+# width changes: the lock target on its eight seeds each way, every directed
+# test once, the slip, wrap and loop latency cases in their variants and at
+# AFE latencies of 1 and 8, the MLSE and mode tests over eight blocks, and two
+# seeds of each random test.
 TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_pam4_gray_precode:3 tb_nrz_precode:3 \
                 tb_random:11 tb_random:12 tb_random_reset:11 tb_random_reset:12 \
