@@ -121,11 +121,13 @@ COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-u
 # ignores
 COVER_RUN = +verilator+coverage+file+$(COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
-# C++ optimization of the generated model and the runtime library. The top
-# level compiles and runs faster at -O1 than at Verilator's -Os. The unit
-# testbenches run for seconds, so they are compiled without optimization.
+# C++ optimization of the generated model and the runtime library. Every
+# bench compiles faster at -O1 than at Verilator's -Os, and the top level also
+# runs faster. The MLSE unit testbench generates the most C++ for runs of a
+# few seconds, so it is compiled without optimization.
 TB_OPT        := -O1
-UNIT_OPT      := -O0
+UNIT_OPT      := -O1
+MLSE_UNIT_OPT := -O0
 VERILATOR_OPT  = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
 
 # Parallelism of a Verilator call made on its own. The test graph keeps the
@@ -182,7 +184,7 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Mdir $(call MLSE_UNIT_DIR,$(1)) -o Vtb_mlse \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
                  $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
-                 $(call VERILATOR_OPT,$(UNIT_OPT)) \
+                 $(call VERILATOR_OPT,$(MLSE_UNIT_OPT)) \
                  $(call COVER_OPTS,unit_mlse$(1))
 
 # Adaptation unit testbench, at the layout and product sizes
@@ -341,8 +343,8 @@ SIM_UNIT_SEED := 1
 
 $(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),,\
   TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
-  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),\
-    $(call word_seed,$(word)),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
+  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(strip \
+    $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
 $(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),,PASS tb_dfe,\
   $(call SIM_UNIT,tb_dfe,$(DFE_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED))))
