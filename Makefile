@@ -282,9 +282,6 @@ BENCH_COMMAND_unit_hist16   = $(call VERILATOR_HIST,16)
 BENCH_COMMAND_unit_hist128  = $(call VERILATOR_HIST,128)
 BENCH_COMMAND_unit_counters = $(VERILATOR_COUNTERS)
 
-# Benches that link the model
-MODEL_BENCHES := tb16 tb128 unit_mlse16 unit_mlse128
-
 # Unit testbench of a build (unit_slip16 is slip) and the binary of a build
 unit_bench   = $(patsubst %16,%,$(patsubst %128,%,$(patsubst %4,%,$(1:unit_%=%))))
 bench_binary = $(BUILD)/$(1)/$(if $(filter tb%,$(1)),Vtb,Vtb_$(call unit_bench,$(1)))
@@ -306,9 +303,11 @@ endef
 $(TEST_DIR)/model.built: $(MODEL_LIB) $(MLSE_DPI_OBJ)
 	@touch $@
 
-$(foreach bench,$(MODEL_BENCHES),$(call bench_stamp,$(bench))): $(TEST_DIR)/model.built
-
-$(TEST_DIR)/%.built:
+# Every build waits for the model, which four of them link, so that the
+# builds then start in the order of TEST_BENCHES. Otherwise the small builds
+# take every slot while the model compiles, and the 128-symbol builds start
+# last.
+$(TEST_DIR)/%.built: $(TEST_DIR)/model.built
 	@$(BUILD_STEP); rm -f $(call bench_binary,$*); build $* $(BENCH_COMMAND_$*); touch $@
 
 # Unit testbenches, two seeds each except the DFE's
