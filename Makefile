@@ -500,9 +500,12 @@ mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
 # bench, and the verilate stage writes a mutant's C++ for run.py to compile.
 # The benches are built without coverage, which only slows a verdict.
 MUTANT_STAGE ?= full
-MUTANT_BENCH  = $(MUTANT_BUILD_$(BENCH)) --output-groups 0 -fno-dfg -CFLAGS $(MUTANT_OPT)
+MUTANT_BENCH  = $(MUTANT_BUILD_$(BENCH)) --output-groups 0 -fno-dfg
 
-mutant-build: COVER_BUILDS :=
+mutant-build: COVER_BUILDS  :=
+mutant-build: TB_OPT        := $(MUTANT_OPT)
+mutant-build: UNIT_OPT      := $(MUTANT_OPT)
+mutant-build: MLSE_UNIT_OPT := $(MUTANT_OPT)
 mutant-build:
 	@if [ -z "$(MUTANT_BUILD_$(BENCH))" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
 	@mkdir -p $(BUILD)
