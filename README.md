@@ -63,8 +63,8 @@ make lint test elab coverage formal mutants
 | `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator |
 | `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
-| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay and one MLSE add-compare-select step |
-| `mutants` | 30 planted one-line RTL faults on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols |
+| `mutants` | 30 planted one-line RTL faults, shared among the units by size, on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 | `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
 
@@ -93,6 +93,8 @@ Each figure below names the make target that measured it.
 | Lock target in the fixed-point model, 8 seeds at +-200 ppm, 20,000 clocks | 32 of 32 runs pass at 128 and 16 symbols (latest lock at clock 950 at 128 and 1,119 at 16, RMS at most 0.0078 UI) | `make test` (`fr_target_lock`) |
 | Bring-up with the loop, the vote and every adapted value at their reset values, from a mistuned set and a random phase at +-200 ppm | 16 of 16 runs at 16 symbols lock and converge with no cycle slip after the first lock (largest error after lock 0.0079 to 0.0142 UI, RMS 0.0027 to 0.0037 UI), and the four convergence tests pass at the reset values with no slip at 16 and 128 symbols | `make test` (`tb_adapt_lock_plus`, `tb_adapt_lock_minus`, `tb_adapt_pam4` and the other three) |
 | The same bring-up in the model at 128 symbols, 4 modes, 8 seeds and 3 start phases at 0 ppm, and 4 modes and 8 seeds at +-200 ppm | 0 of 96 starts slip and 0 of 64 runs fail to hold lock | Loop simulation in the model, outside `make` |
+| Clock recovery against a reference written in the testbench from the specification: lock at +-200 ppm in PAM4 and NRZ, the guards at their reset and other values, a closed eye, manual mode and takeover, datapath resets, `FREQ` saturation and the five rules of the vote and the datapath reset | 64 runs at 16 symbols and 1 at 128, all passing, with `pi_code` compared at every edge and every loop register read compared | `make test` (`tb_cdr_spec_*`) |
+| Loop guards across PAM4 and NRZ switches under the running loop, `PAM4_ONLY` set and cleared | 8 of 8 runs at 16 symbols pass, bit-exact against the model, with the guards of every update following the word's own line code. The run at 128 symbols is a known failure (known issues) | `make test` (`tb_cdr_line_code`) |
 | `FREQ` saturation | Both limits (-2^19 and 2^19-1) reached and held in the RTL, bit-exact against the model | `make test` (`tb_freq_saturation`) |
 | Path-metric spread driven by the derivation of the bound (largest `a`, full-scale samples, one change of `a`) | Largest spread 8,395 against the bound of 12,288. One step can add at most 9,600, and only to a set already that far apart | `make test` (`tb_mlse_spread`) |
 | Loop latency from the code register through the AFE and back | 11 clocks to the newest samples of a word, 12 to the samples held in the alignment buffer | `make test` (`tb_loop_latency`) |
@@ -105,6 +107,9 @@ Each figure below names the make target that measured it.
 | Histogram counts every sample exactly once through every hazard pattern and clear, with saturation | Proved by k-induction at 2 RAM words (depth 8), at 4 words (depth 4) and with 2-bit counts (depth 12), with a cover task that reaches saturation and every hazard pattern | `make formal` |
 | Detector delay neither loses nor duplicates a word and delivers it 52 valid words later | Proved by k-induction (depth 3) at its real depth, at the 16-symbol width on flops and the 128-symbol width on the macro model | `make formal` |
 | One MLSE add-compare-select step keeps the path metrics inside the 12,288 spread bound, selects the true survivors and orders the metrics as their true values | Proved at full width in 19 tasks, each a complete check of the one step with its inputs free, with a cover task and nine planted faults caught | `make formal` |
+| MLSE branch terms lie in the ranges that the step proof assumes, for every `a` and sample | Proved (depth 1, the terms are combinational), with a cover task that reaches both ends of the product term and the top of the square term | `make formal` |
+| Monitor counters at the shipped widths (32 and 48 bits) count exactly up to the top count, saturate and hold, restart on a clear and snapshot atomically | Proved by k-induction (depth 2) with the increments of the 128- and 16-symbol builds, with a cover task on 4- and 5-bit counters that reaches saturation, a saturated snapshot and a clear from saturation | `make formal` |
+| DFE thresholds and post-cursor terms of every word come from the settings of that word | Proved by k-induction (depth 3) on the FFE and DFE at 4 symbols with the settings, valid words and datapath reset free, with a cover task | `make formal` |
 | Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,699 of 1,699 lines and 506 of 506 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
 | Mutation test, 30 planted one-line RTL faults (15 control, 15 datapath) | 28 killed by their tests and 2 waived as reset values that no word reads | `make mutants` |
 | Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,166,135 cells (818,762 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 195 ps (`fr_mlse`), layout estimate 64 ps | `make synth` |
@@ -124,31 +129,27 @@ missed target and every known weakness, one line each.
 | Item | Kind | Reason |
 |---|---|---|
 | No symbol lost across interpolator wraps | Missed requirement | The stated rates and ports conflict. At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
+| Line-code switches at 128 symbols | Failing test | `tb_cdr_line_code:3` (in `TB_KNOWN_FAIL`) switches between PAM4 and NRZ twelve times, 150 to 400 clocks apart, under the running loop. With `PAM4_ONLY` set the phase error reaches 0.107 UI, and with it cleared the phase rotates by half a UI after two of the switches (RMS 0.136 UI against the 1/32 UI of the lock target). The design stays bit-exact with the model. At 16 symbols the error reaches 0.067 UI and the test passes on 8 seeds |
 | Symbols during acquisition | Weakness | Before lock the sampling phase rotates past half a UI without a slip, so symbols are skipped or repeated (16 and 10 in `tb_drift_loss` at 128 symbols). At 16 symbols the slower pull-in can also cross the slip window for some channel delays (loop simulation) |
 | Bring-up from a mistuned set at 128 symbols | Weakness | The guards (`KI_OPEN`, `VOTE_WORDS` 8 on PAM4) remove the phase rotation in every start of the tests and of the model sweep, but a wider model sweep of 64 further starts found one PAM4 MLSE start (seed 10, start phase 0.7, 0 ppm) with 2 backward slips, from long passages that vote while the eye is still mistuned. No `VOTE_WORDS` value from 6 to 12 removes it |
-| Loop guards after a line-code switch | Weakness | With `PAM4_ONLY` set the guards follow the active mode, so for 11 loop updates after an APPLY between PAM4 and NRZ the words of the old line code are judged by the new line code's guards |
-| Clock recovery rules not written down | Weakness | Five edge cases of the vote and the datapath reset (listed in `doc/design_review.rst`, finding L9) are fixed by the RTL and the model, which agree, but not by the specification |
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Timing margin at 128 symbols | Weakness | Every unit keeps at least 195 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 64 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
-| MLSE proof | Weakness | The proof covers one step of `fr_mlse_acs`. How `fr_mlse_block` forms the inputs of a step is checked in simulation by `a_step_bound` |
+| MLSE proof | Weakness | The proofs cover one step of `fr_mlse_acs` and the ranges of the branch terms for every `a` and sample. How `fr_mlse` and `fr_mlse_block` form each step's inputs is checked in simulation by `a_step_bound`, `a_step_sources`, `a_step_squares` and `a_step_start`. A k-induction proof of the step inputs at 16 symbols did not finish within 5 minutes, and the block's decisions are not compared with a reference Viterbi |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
-| DFE threshold lead | Weakness | The DFE forms each word's thresholds from the settings that the FFE shows a clock ahead of the word. An assertion checks that the two agree, and nothing proves it |
 | Slips after resets | Weakness | `tb_slip_after_dp_reset` and `tb_slip_after_rst_n` take the unwrapped phase above 127 and across 192 by manual code steps, not by a slow transmitter under the loop |
 | Histogram counter saturation | Not reached at the top level | 2^32 samples are out of reach in simulation. Saturation is proved by `make formal` at 2 and 4 RAM words, and the histogram unit testbench preloads counts near the limit through the macro model |
 | Histogram proof size | Weakness | The proof holds at most 4 RAM words behind the flop mapping. The product's 128 words and the macro bank logic are checked in simulation only |
-| Counter saturation at the shipped widths | Weakness | The 32- and 48-bit counters saturate only in `tb_counters`, at 8 and 10 bits |
 | Histogram macro model | Weakness | The register-file macro's simulation model is written from its Liberty pins. Old data on a read-write collision and an unknown output while `ren_in` is low are assumptions, and the Liberty file holds one typical characterization only. The detector delay relies on neither, because it reads every clock out of reset and never reads the row it writes |
 | Adaptation convergence tolerances | Weakness | Convergence at the top level is checked within tolerances set from the channel's construction (taps 3, `h1` and `a` 5, AGC 5, levels 4), and the bit-exact comparison with the model carries the rest |
-| Clock recovery checks | Weakness | The clock recovery is checked only against the model. Trim, order, alignment, slips, FFE, DFE, decode, the PRBS checker and the register access rules are also checked at the top level against values computed in the testbench from the specification |
+| Clock recovery checks | Weakness | The clock recovery is checked against the model and, in the `tb_cdr_spec_` tests, against a reference written in the testbench from the specification, at every edge through `pi_code` and at every read of the loop registers. The reference runs with the adaptation disabled and without line-code switches, so the loop with adapting values or a switched line code is checked against the model only |
 | `BAD_WORDS` written during a run of bad words | Weakness | The outcome is not specified, and the tests change it only together with a reseed |
-| DFE proof | Weakness | The proof covers `fr_dfe_resolver` alone, and the rest of `fr_dfe` is checked in simulation |
+| DFE proof | Weakness | The proofs cover `fr_dfe_resolver` and the thresholds of each word. The compensated samples, errors and slicing of `fr_dfe` are checked in simulation |
 | Model self-test | Weakness | `fr_target_selftest` checks the model against its own reading of the specification. The model is checked against the RTL by the top-level tests |
 | Jitter, ppm and fractional-phase sampling in the channel model | Weakness | Used only lightly (the ISI scenario carries 0.02 UI of sinusoidal jitter) |
 | Coverage at 128 symbols | Weakness | The 128-symbol top level runs without coverage, because coverage made its runs about 2.7 times slower. Its units are measured at 128 symbols in their unit testbenches |
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
-| Mutants 1 and 12 | Waived | Each changes only a reset value that no word reads. Neither is proved equivalent, because the equivalence proof of mutant 1 had not finished after 13 minutes |
-| Mutant draw | Weakness | The lines were drawn once on an earlier revision of the RTL and are followed to the present RTL by their text (`doc/mutants.rst`) |
+| Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
 | CI time | Missed aim, not measured on two cores | The clean-clone run took 42 min 49 s on 8 cores (aim 30 min) while other work shared the machine. A two-core run was started but stopped for memory while synthesis and layout ran beside it, so it is not measured. The 187 min of processor time of the 8-core run put a two-core run at 94 min or more, close to the two-hour CI limit, so the 128-symbol list, the coverage builds at 128 symbols and the mutant builds are the places to trim |
