@@ -109,13 +109,17 @@ $(MODEL_LIB): $(MODEL_OBJ)
 # Coverage. The builds named in COVER_BUILDS carry line, branch and user
 # coverage, so their runs in make test leave the data that make coverage
 # merges. The 128-symbol top level is left out, because coverage made its runs
-# about three times slower, and its units are measured at 128 in their own
-# testbenches.
+# about three times slower. The 128-symbol MLSE and slip stage benches add no
+# line or branch to the 16-symbol builds but hold the cover points of blocks 1
+# to 7, so they carry the cover points alone, and the 128-symbol adaptation and
+# histogram benches add nothing and carry none.
 COVER_BUILDS ?= tb16 unit_dfe unit_slip16 unit_slip4 unit_slip128 unit_mlse16 unit_mlse128 \
-                unit_adapt16 unit_adapt128 unit_hist16 unit_hist128 unit_counters
+                unit_adapt16 unit_hist16 unit_counters
+COVER_POINTS_ONLY := unit_slip128 unit_mlse128
 COVER_LIST   := dv/cover/cover.f
 COVER_DATA   := $(BUILD)/test/coverage
-COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),--coverage-line --coverage-user -f $(COVER_LIST))
+COVER_OPTS    = $(if $(filter $(1),$(COVER_BUILDS)),$(if $(filter $(1),$(COVER_POINTS_ONLY)),,--coverage-line) \
+                --coverage-user -f $(COVER_LIST))
 
 # Every Verilator run names its own data file, which a build without coverage
 # ignores

@@ -148,7 +148,7 @@ missed target and every known weakness, one line each.
 | DFE proof | Weakness | The proofs cover `fr_dfe_resolver` and the thresholds of each word. The compensated samples, errors and slicing of `fr_dfe` are checked in simulation |
 | Model self-test | Weakness | `fr_target_selftest` checks the model against its own reading of the specification. The model is checked against the RTL by the top-level tests |
 | Jitter, ppm and fractional-phase sampling in the channel model | Weakness | Used only lightly (the ISI scenario carries 0.02 UI of sinusoidal jitter) |
-| Coverage at 128 symbols | Weakness | The 128-symbol top level runs without coverage, because coverage made its runs about 2.7 times slower. Its units are measured at 128 symbols in their unit testbenches |
+| Coverage at 128 symbols | Weakness | The 128-symbol top level runs without coverage, because coverage made its runs about 2.7 times slower. The 128-symbol unit testbenches add no line or branch to the 16-symbol builds, so the MLSE and slip stage benches at 128 carry only the cover points of MLSE blocks 1 to 7 (final-state ties and slips at their edges), and the adaptation and histogram benches at 128 carry no coverage |
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
