@@ -482,18 +482,8 @@ MUTANT_OPT   := -O0
 MUTANT_RUN   := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
                 --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
 
-MUTANT_BUILD_dfe      = $(VERILATOR_DFE)
-MUTANT_BUILD_slip16   = $(call VERILATOR_SLIP,16,+define+FR_SYMBOLS=16)
-MUTANT_BUILD_slip4    = $(call VERILATOR_SLIP,4,+define+FR_SYMBOLS=4 +define+FR_GROUPS=4)
-MUTANT_BUILD_mlse16   = $(call VERILATOR_MLSE,16)
-MUTANT_BUILD_mlse128  = $(call VERILATOR_MLSE,128)
-MUTANT_BUILD_adapt16  = $(call VERILATOR_ADAPT,16)
-MUTANT_BUILD_adapt128 = $(call VERILATOR_ADAPT,128)
-MUTANT_BUILD_hist16   = $(call VERILATOR_HIST,16)
-MUTANT_BUILD_hist128  = $(call VERILATOR_HIST,128)
-MUTANT_BUILD_counters = $(VERILATOR_COUNTERS)
-MUTANT_BUILD_tb16     = $(call VERILATOR_TB,16)
-MUTANT_BUILD_tb128    = $(call VERILATOR_TB,128)
+# A mutant's bench is a test bench, named without its unit_ prefix
+MUTANT_BUILD = $(or $(BENCH_COMMAND_unit_$(BENCH)),$(BENCH_COMMAND_$(BENCH)))
 
 .PHONY: mutants mutant-build mutant-draw
 
@@ -504,14 +494,14 @@ mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
 # bench, and the verilate stage writes a mutant's C++ for run.py to compile.
 # The benches are built without coverage, which only slows a verdict.
 MUTANT_STAGE ?= full
-MUTANT_BENCH  = $(MUTANT_BUILD_$(BENCH)) --output-groups 0 -fno-dfg
+MUTANT_BENCH  = $(MUTANT_BUILD) --output-groups 0 -fno-dfg
 
 mutant-build: COVER_BUILDS  :=
 mutant-build: TB_OPT        := $(MUTANT_OPT)
 mutant-build: UNIT_OPT      := $(MUTANT_OPT)
 mutant-build: MLSE_UNIT_OPT := $(MUTANT_OPT)
 mutant-build:
-	@if [ -z "$(MUTANT_BUILD_$(BENCH))" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
+	@if [ -z "$(MUTANT_BUILD)" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
 	@mkdir -p $(BUILD)
 	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BENCH)),$(MUTANT_BENCH))
 
