@@ -494,12 +494,13 @@ mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
 # bench, and the verilate stage writes a mutant's C++ for run.py to compile.
 # The benches are built without coverage, which only slows a verdict.
 MUTANT_STAGE ?= full
-MUTANT_BENCH  = $(MUTANT_BUILD) --output-groups 0 -fno-dfg
+MUTANT_BENCH  = $(MUTANT_BUILD) --output-groups 0 -fno-dfg -CFLAGS $(MUTANT_OPT)
 
+# The optimization goes in by -CFLAGS, which the generated makefile keeps,
+# because run.py compiles a mutant with that makefile alone, and the compiler
+# refuses a precompiled header made with other flags.
 mutant-build: COVER_BUILDS  :=
-mutant-build: TB_OPT        := $(MUTANT_OPT)
-mutant-build: UNIT_OPT      := $(MUTANT_OPT)
-mutant-build: MLSE_UNIT_OPT := $(MUTANT_OPT)
+mutant-build: VERILATOR_OPT :=
 mutant-build:
 	@if [ -z "$(MUTANT_BUILD)" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
 	@mkdir -p $(BUILD)
