@@ -343,8 +343,9 @@ changed rules against the requirements and the specification.
        switches the line code both ways under the running loop with
        ``PAM4_ONLY`` set and clear, checks the held integral and the vote of
        every update against the word's own line code, and counts the updates
-       that the active mode would have judged otherwise. ``a_nrz_with_word``
-       checks the detector stages
+       that the active mode would have judged otherwise. The run at 128
+       symbols stays bit-exact but misses its phase check and is a known
+       failure (README). ``a_nrz_with_word`` checks the detector stages
    * - L6
      - The bring-up text gave a passage of at least 17 words at 16 symbols,
        while ``VOTE_WORDS`` resets to 24 there
@@ -379,4 +380,7 @@ changed rules against the requirements and the specification.
      - Each rule is now given in section 6.6. The behaviour of the RTL and
        the model was kept, because each is what a user of the loop expects
      - ``tb_cdr_registers``, ``tb_close_words`` and ``tb_cdr_reset``,
-       against the model
+       against the model, and ``tb_cdr_spec_exit_sign``,
+       ``tb_cdr_spec_close_lowered``, ``tb_cdr_spec_vote_off``,
+       ``tb_cdr_spec_release`` and ``tb_cdr_spec_dp_reset`` against the
+       testbench's reference of the specification

@@ -38,44 +38,44 @@ script as ``make synth SYNTH_SIZE=16``) printed at 16 symbols.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,302
-     - 402
+     - 5,265
+     - 223
    * - ``fr_ingress``
-     - 61,089
-     - 284
+     - 60,791
+     - 191
    * - ``fr_ffe``
-     - 189,243
-     - 269
+     - 180,588
+     - 214
    * - ``fr_dfe``
-     - 54,973
-     - 457
+     - 54,812
+     - 482
    * - ``fr_decode``
      - 2,070
-     - 1,403
+     - 1,555
    * - ``fr_prbs_check``
-     - 2,139
-     - 521
+     - 2,146
+     - 498
    * - ``fr_cdr``
-     - 22,595
-     - 307
+     - 22,356
+     - 133
    * - ``fr_mlse``
-     - 818,762
-     - 195
+     - 817,298
+     - 143
    * - ``fr_adapt``
-     - 7,367
-     - 515
+     - 7,272
+     - 472
    * - ``fr_hist``
-     - 2,047
-     - 443
+     - 1,867
+     - 388
    * - Top-level glue and detector delay
      - 548
-     - 478
+     - 380
    * - Total
-     - 1,166,135
-     - 195
+     - 1,155,013
+     - 133
 
-The layout estimate gave a worst slack of 64 ps at 128 symbols, and the run
-took 390 s on two threads. The glue holds the five register file macros of
+The layout estimate gave a worst slack of 56 ps at 128 symbols, and the run
+took 215 s on six threads. The glue holds the five register file macros of
 the detector delay, so the build carries nine macros in all.
 
 .. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
@@ -85,44 +85,44 @@ the detector delay, so the build carries nine macros in all.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,318
-     - 201
+     - 5,339
+     - 269
    * - ``fr_ingress``
-     - 11,749
-     - 218
+     - 11,767
+     - 231
    * - ``fr_ffe``
-     - 23,458
-     - 192
+     - 23,393
+     - 142
    * - ``fr_dfe``
-     - 7,400
-     - 908
+     - 7,380
+     - 894
    * - ``fr_decode``
-     - 270
-     - 1,382
+     - 260
+     - 1,548
    * - ``fr_prbs_check``
-     - 656
-     - 911
+     - 650
+     - 759
    * - ``fr_cdr``
-     - 3,439
-     - 242
+     - 3,473
+     - 400
    * - ``fr_mlse``
-     - 112,572
-     - 288
+     - 112,772
+     - 151
    * - ``fr_adapt``
-     - 4,165
-     - 455
+     - 4,135
+     - 538
    * - ``fr_hist``
-     - 1,222
-     - 515
+     - 1,230
+     - 363
    * - Top-level glue and detector delay
-     - 8,246
-     - 419
+     - 8,322
+     - 488
    * - Total
-     - 178,495
-     - 192
+     - 178,721
+     - 142
 
-The layout estimate gave a worst slack of 39 ps at 16 symbols, and the run
-took 53 s on four threads. The detector delay is held in flops at this size,
+The layout estimate gave a worst slack of 71 ps at 16 symbols, and the run
+took 57 s on four threads. The detector delay is held in flops at this size,
 and the four histogram macros are the only macros. The MLSE has one block at
 this size against eight at 128 symbols.
 
@@ -146,22 +146,22 @@ The table below gives the figures that the check printed for this release.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 192,593, of which 4 are macros
+     - 191,484, of which 4 are macros
    * - Cell area and core area
-     - 28,075 um2 and 53,741 um2 (52.2 percent)
+     - 27,998 um2 and 53,741 um2 (52.1 percent)
    * - Signal nets and unrouted nets
-     - 212,817 and 0
+     - 211,720 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 749.1 ps and 1,119.4 ps
+     - 738.7 ps and 1,114.8 ps
    * - Worst hold slack, WC and BC
-     - 51.6 ps and 18.9 ps
+     - 50.3 ps and 21.2 ps
    * - Flow run time
-     - 6.4 min on four cores
+     - 7.3 min on four cores
 
 The equivalence check proves the synthesized and the routed netlist equal to
-the RTL from reset (``make pnr``), in 2 min 44 s and 5 min 29 s on four
+the RTL from reset (``make pnr``), in about 4.5 min and 3.1 min on four
 threads. The synthesized netlist also passes a locked slicer-mode run against
 the model in the simulator, and from unknown state it leaves reset with every
 control output and every readable register known.
@@ -202,4 +202,4 @@ each was fixed in the RTL with no change of latency.
 
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
-units. The layout estimate of the whole 128-symbol build leaves 64 ps.
+units. The layout estimate of the whole 128-symbol build leaves 56 ps.

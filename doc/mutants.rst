@@ -609,7 +609,9 @@ Two checks were added, and both run in ``make test``:
 =========
 
 ``make mutants JOBS=8`` passed on the RTL of commit 394a8b4 with
-29 mutants killed, none proved equivalent, 1 waived and none failed.
+29 mutants killed, none proved equivalent, 1 waived and none failed, and
+gave the same counts in the clean-clone CI run of commit a636172, after the
+clock recovery gained the line code of each word.
 Every unit's share runs in CI, because the tests of every unit pass, so no
 share is still to come. The table below gives the kills of each test.
 
@@ -673,9 +675,16 @@ with its first choice of tests and with coverage still in the mutant builds.
      - 15 to 25
      - 3,230 s
      - 3,920 s
+   * - 8
+     - About 8, from the CI run alone
+     - 473 s
+     - Not measured apart from the CI run
 
 Most of the processor time goes to the full build of the top-level bench and
 to the mutants whose fault changes the shared header, which compile most of
-the bench again. The 8-job run had 1.9 cores on average under that load and
-missed the aim of about 6 minutes. Its processor time spread over 8 idle
-cores would give about 5.5 minutes, which has not been measured.
+the bench again. The 8-job run under load had 1.9 cores on average and
+missed the aim of about 6 minutes. In the CI run on an otherwise idle
+machine the target took 473 s, still above that aim, because the full
+build of the top-level bench and the mutants that compile most of it again
+(mutants 5, 10, 11, 16, 17 and 23, which compile 76 files each, 116 to
+263 s) form its critical path.

@@ -80,13 +80,13 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 216 runs at 16 symbols, 79 at 128 and 14 in the simulator, all passing (342 runs of `make test` in all, 0 failed) | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 290 runs at 16 symbols, 81 at 128 and 14 in the simulator, all passing but `tb128/tb_cdr_line_code:3`, a known failure (418 runs of `make test` in all) | `make test` |
 | Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), all passing | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
 | Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
 | Eye histogram of a noise-free slicer-mode run, read over APB | Every count inside its level's live threshold interval | `make test` (`tb_hist_eye`) |
-| Lock target in the RTL at 128 symbols, 8 seeds at +200 and at -200 ppm from a random phase | Within 1/16 UI from clock 557 to 740, largest error after clock 3,000 of 0.020 to 0.022 UI, RMS error 0.0078 to 0.0079 UI over clocks 4,000 to 12,000 (targets 3,000 clocks, 1/16 UI and 1/32 UI) | `make test` (`tb_lock_plus`, `tb_lock_minus`) |
-| Lock at AFE latencies of 1 and 8, 128 symbols, one seed each way | Within 1/16 UI from clock 553 to 721, largest error 0.021 UI, RMS 0.0078 to 0.0079 UI | `make test` (`tb_lock_plus_afe1`, `tb_lock_minus_afe8` and the other two) |
+| Lock target in the RTL at 128 symbols, 8 seeds at +200 and at -200 ppm from a random phase | Within 1/16 UI from clock 665 to 1,302, largest error after clock 3,000 of 0.020 to 0.022 UI, RMS error 0.0078 to 0.0079 UI over clocks 4,000 to 12,000 (targets 3,000 clocks, 1/16 UI and 1/32 UI) | `make test` (`tb_lock_plus`, `tb_lock_minus`) |
+| Lock at AFE latencies of 1 and 8, 128 symbols, one seed each way | Within 1/16 UI from clock 722 to 1,195, largest error 0.020 to 0.021 UI, RMS 0.0078 to 0.0079 UI | `make test` (`tb_lock_plus_afe1`, `tb_lock_minus_afe8` and the other two) |
 | MLSE target, 8 seeds, 1 + 0.6D, SER 1e-4, fixed-point sliding-block MLSE against an unbounded double Viterbi | Loss -0.064 to 0.050 dB (target at most 0.5 dB) | `make test` (`fr_target_mlse`) |
 | Path-metric ties at the top level against a reference written in the testbench | 101,025 ties in 674,547 comparisons, 0 mismatches | `make test` (`tb_mlse_ties`) |
 | Mode switches under traffic (line code, detector, Gray, precoding) | Every switch bit-exact, detector switches without a PRBS error, relock within the bound of the specification (longest 6 words) | `make test` (`tb_mode_switch`) |
@@ -110,12 +110,12 @@ Each figure below names the make target that measured it.
 | MLSE branch terms lie in the ranges that the step proof assumes, for every `a` and sample | Proved (depth 1, the terms are combinational), with a cover task that reaches both ends of the product term and the top of the square term | `make formal` |
 | Monitor counters at the shipped widths (32 and 48 bits) count exactly up to the top count, saturate and hold, restart on a clear and snapshot atomically | Proved by k-induction (depth 2) with the increments of the 128- and 16-symbol builds, with a cover task on 4- and 5-bit counters that reaches saturation, a saturated snapshot and a clear from saturation | `make formal` |
 | DFE thresholds and post-cursor terms of every word come from the settings of that word | Proved by k-induction (depth 3) on the FFE and DFE at 4 symbols with the settings, valid words and datapath reset free, with a cover task | `make formal` |
-| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,699 of 1,699 lines and 506 of 506 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
-| Mutation test, 30 planted one-line RTL faults (15 control, 15 datapath) | 28 killed by their tests and 2 waived as reset values that no word reads | `make mutants` |
-| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,166,135 cells (818,762 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 195 ps (`fr_mlse`), layout estimate 64 ps | `make synth` |
-| Synthesis at 16 symbols, same corner and clock | 178,495 cells and 4 macros, worst register-endpoint slack 192 ps (`fr_ffe`), layout estimate 39 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
-| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 192,593 cells (4 macros), 28,075 um2 of cells in a 53,741 um2 core (52.2%), every net routed, 0 router DRC violations, worst setup slack 749.1 ps at WC and 1,119.4 ps at BC, worst hold slack 51.6 ps at WC and 18.9 ps at BC, 6.4 min on four cores | `make pnr` |
-| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in 2 min 44 s and the routed one in 5 min 29 s on four threads | `make pnr` |
+| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,711 of 1,711 lines and 510 of 510 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
+| Mutation test, 30 planted one-line RTL faults shared among the units by size (15 control, 15 datapath) | 29 killed by their tests and 1 waived as a reset value that no decision reads | `make mutants` |
+| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,155,013 cells (817,298 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 133 ps (`fr_cdr`), layout estimate 56 ps | `make synth` |
+| Synthesis at 16 symbols, same corner and clock | 178,721 cells and 4 macros, worst register-endpoint slack 142 ps (`fr_ffe`), layout estimate 71 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
+| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 191,484 cells (4 macros), 27,998 um2 of cells in a 53,741 um2 core (52.1%), every net routed, 0 router DRC violations, worst setup slack 738.7 ps at WC and 1,114.8 ps at BC, worst hold slack 50.3 ps at WC and 21.2 ps at BC, 7.3 min on four cores | `make pnr` |
+| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in about 4.5 min and the routed one in 3.1 min on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
 | CI run of `make lint test elab coverage formal mutants` on a clean clone | Passed in 42 min 49 s on this 8-core machine while other work shared it, with 187 min of processor time (user and system) | `.ci/run` |
 
@@ -134,7 +134,7 @@ missed target and every known weakness, one line each.
 | Bring-up from a mistuned set at 128 symbols | Weakness | The guards (`KI_OPEN`, `VOTE_WORDS` 8 on PAM4) remove the phase rotation in every start of the tests and of the model sweep, but a wider model sweep of 64 further starts found one PAM4 MLSE start (seed 10, start phase 0.7, 0 ppm) with 2 backward slips, from long passages that vote while the eye is still mistuned. No `VOTE_WORDS` value from 6 to 12 removes it |
 | Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
-| Timing margin at 128 symbols | Weakness | Every unit keeps at least 195 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 64 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
+| Timing margin at 128 symbols | Weakness | Every unit keeps at least 133 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 56 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
 | MLSE proof | Weakness | The proofs cover one step of `fr_mlse_acs` and the ranges of the branch terms for every `a` and sample. How `fr_mlse` and `fr_mlse_block` form each step's inputs is checked in simulation by `a_step_bound`, `a_step_sources`, `a_step_squares` and `a_step_start`. A k-induction proof of the step inputs at 16 symbols did not finish within 5 minutes, and the block's decisions are not compared with a reference Viterbi |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
