@@ -117,7 +117,7 @@ Each figure below names the make target that measured it.
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 191,484 cells (4 macros), 27,998 um2 of cells in a 53,741 um2 core (52.1%), every net routed, 0 router DRC violations, worst setup slack 738.7 ps at WC and 1,114.8 ps at BC, worst hold slack 50.3 ps at WC and 21.2 ps at BC, 7.3 min on four cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in about 4.5 min and the routed one in 3.1 min on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
-| CI run of `make lint test elab coverage formal mutants` on a clean clone | Passed in 28 min 28 s on this 8-core machine with nothing else running, with 175 min of processor time (user and system) and at most 11.8 GB of memory in use | `.ci/run` |
+| CI run of `make lint test elab coverage formal mutants` on a clean clone | Passed in 28 min 28 s on this 8-core machine with nothing else running, with 175 min of processor time (user and system) and at most 11.8 GB of memory in use, and in 1 h 32 min 11 s on two of its cores (`taskset -c 0,1`, so 2 jobs, with the layout and synthesis running on the other cores), with 179 min of processor time | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -152,4 +152,4 @@ missed target and every known weakness, one line each.
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
-| CI time on two cores | Not measured | The 175 min of processor time of the 8-core run put a two-core run at about 90 min, inside the two-hour CI limit but not by a wide margin. The builds of the 128-symbol top level and MLSE unit testbench, the 290 top-level runs at 16 symbols and the mutant builds of the top-level bench hold most of it |
+| CI time on two cores | Weakness | The two-core clean-clone run took 1 h 32 min, inside the two-hour CI limit with 28 min to spare, not a wide margin. Its builds took 38 min (the 128-symbol top level and MLSE unit testbench 1,331 s and 975 s side by side), the test runs and coverage 30 min, the proofs 3 min and the mutants 23 min |
