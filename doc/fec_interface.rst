@@ -1,0 +1,542 @@
+.. ============================================================================
+.. fec_interface.rst
+.. Finfoot-RX FEC decoder interface specification
+.. ============================================================================
+
+=============================================
+Finfoot-RX FEC decoder interface specification
+=============================================
+
+1 Overview
+==========
+
+The FEC decoder sits behind ``LANES`` Finfoot-RX lanes. It finds the
+alignment marker of every lane, removes the skew between the lanes, restores
+the lane order and decodes two interleaved RS(544,514) codewords over
+GF(2^10) for every codeword pair. The corrected pair leaves on one wide port,
+parity included, with a flag for each codeword that could not be corrected.
+The block runs on the receiver's clock, has no other clock, has no
+backpressure anywhere and is programmed over its own APB4 port.
+
+The block is built at the sizes in the following table from the same source.
+
+.. list-table:: Build sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Small
+     - Meaning
+   * - ``LANES``
+     - 4
+     - 2
+     - Receiver lanes (``FR_FEC_LANES``, 1, 2 or 4)
+   * - ``LANE_BITS``
+     - 256
+     - 256
+     - Bits of one lane word, the receiver's ``rx_data`` in PAM4
+   * - ``UNITS``
+     - 68
+     - 34
+     - Units of one decoder word, 17 a lane
+   * - ``PAIR_WORDS``
+     - 8
+     - 16
+     - Decoder words of one pair, ``544 / UNITS``
+   * - ``SKEW_WORDS``
+     - 96
+     - 96
+     - Largest lane skew that alignment accepts, in clocks
+       (``FR_FEC_SKEW_WORDS``)
+   * - ``FIFO_DEPTH``
+     - 128
+     - 128
+     - Lane words held by each deskew FIFO
+
+The clock is 415.04 MHz. Timing in this document is counted in rising edges
+of ``clk``. A lane word is *accepted at edge t* when ``lane_valid[p]`` is high
+at edge ``t``, an output word is *presented at edge t* when ``fec_valid`` is
+high at edge ``t``, and a register write *lands at edge E* when ``psel``,
+``penable`` and ``pready`` are high at edge ``E``.
+
+2 Ports
+=======
+
+The top level is ``fr_fec_top``. The APB structs are type parameters
+(``req_t``, ``rsp_t``) with the receiver's defaults ``fr_pkg::fr_apb_req_t``
+and ``fr_pkg::fr_apb_rsp_t``. The ports are listed in the following table.
+
+.. list-table:: Ports of fr_fec_top
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asynchronous assert, synchronized release
+   * - ``lane_valid``
+     - in
+     - ``LANES``
+     - Lane word valid, a receiver's ``rx_valid``
+   * - ``lane_data``
+     - in
+     - ``LANES x 256``
+     - Lane words, physical lane ``p`` in ``lane_data[p]``, bit ``k`` the
+       ``k``-th bit in time (a receiver's ``rx_data``)
+   * - ``fec_valid``
+     - out
+     - 1
+     - Output word valid, from a register
+   * - ``fec_data``
+     - out
+     - ``20 x UNITS``
+     - One decoder word of corrected units, unit ``u`` in bits
+       ``[20u+19:20u]``, the A symbol in the low ten bits
+   * - ``fec_start``
+     - out
+     - 1
+     - The word is the first of its pair
+   * - ``fec_marker``
+     - out
+     - 1
+     - With ``fec_start``, the pair begins with the marker group
+   * - ``fec_uncorrectable``
+     - out
+     - 2
+     - Bit 0 for codeword A and bit 1 for B, the same on every word of a pair
+   * - ``apb_req``
+     - in
+     - ``req_t``
+     - ``paddr[12:0]``, ``psel``, ``penable``, ``pwrite``, ``pwdata[31:0]``,
+       ``pstrb[3:0]``, ``pprot[2:0]``
+   * - ``apb_rsp``
+     - out
+     - ``rsp_t``
+     - ``prdata[31:0]``, ``pready``, ``pslverr``
+
+``fec_data``, ``fec_start``, ``fec_marker`` and ``fec_uncorrectable`` are 0
+whenever ``fec_valid`` is low.
+
+3 Reset
+=======
+
+``rst_n`` resets the whole block, registers included, and its release is
+synchronized in two stages. ``CTRL.DP_RESET`` holds the lane side and the
+decoder in reset while the registers stay reachable. During either reset the
+lane words are ignored, ``fec_valid`` is low, and every lane, the alignment and
+every pair inside the decoder are dropped at once, so the pair being presented
+can end with fewer than ``PAIR_WORDS`` words after its ``fec_start``. A
+downstream block must treat such a pair as lost. ``pready`` is low while
+``rst_n`` is low and for the two edges of its synchronizer after release.
+The counters and their snapshot keep their values through a datapath reset.
+After either reset every lane starts in search with the settings as they
+stand at release.
+
+4 Line format
+=============
+
+4.1 Code
+--------
+
+The code is RS(544,514) over GF(2^10) with the primitive polynomial
+x^10 + x^3 + 1 and the generator polynomial with the roots alpha^0 to
+alpha^29, where alpha is the root of the primitive polynomial. It corrects up
+to 15 symbol errors a codeword. Symbol 0 of a codeword is the first in time
+and the coefficient of x^543, and symbols 514 to 543 are the parity of a
+systematic encoder. A symbol's first bit in time is its bit 0, the coefficient
+of alpha^0 in the polynomial basis.
+
+4.2 Pairs, units and lanes
+--------------------------
+
+A codeword pair is two codewords, A and B, sent as 544 units of 20 bits. Unit
+``k`` is symbol ``k`` of A followed by symbol ``k`` of B. Unit ``k`` goes to
+logical lane ``k mod LANES`` as that lane's unit ``k div LANES``, so a lane
+carries ``544 / LANES`` units (``10880 / LANES`` bits) of every pair, one after
+another with no gap, and pairs follow each other with no gap. Every
+``AM_PERIOD`` pairs, the pair is a marker pair, whose first six units on each
+logical lane are that lane's marker. Markers are message symbols of the code,
+so they are corrected like any other symbol and leave the block as data.
+
+4.3 Alignment marker
+--------------------
+
+The marker of logical lane ``l`` carrying marker count ``c`` is 120 bits,
+listed in the following table in the order of time.
+
+.. list-table:: Marker bits
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [39:0]
+     - Sync field ``0xF252E6B438``, bit 0 first
+   * - [47:40]
+     - Lane number ``l``
+   * - [55:48]
+     - Complement of the lane number
+   * - [59:56]
+     - Marker count ``c``, the marker's instance modulo 16
+   * - [63:60]
+     - Complement of the count
+   * - [119:64]
+     - Complement of bits [55:0], for DC balance
+
+``fr_fec_pkg::marker_bits`` forms the same 120 bits. Every 40-bit window of a
+marker that starts one to 80 bits after its first bit differs from the sync
+field in at least 11 bits for every lane number below 4 and every count, and
+the sync field differs from itself shifted by one to eight bits in at least 12
+bits. An exact match of the sync field at a wrong place inside a marker, or
+next to it by a slip of up to ``SLIP_BITS`` (4), is therefore impossible.
+
+5 Alignment
+===========
+
+5.1 Marker lock
+---------------
+
+Each physical lane has its own marker lock, which sees the lane's valid words
+only. Its marker period is ``P = AM_PERIOD x 10880 / LANES`` bits. A marker
+that starts at bit ``o`` of a word ends in the next word when ``o`` is 137 or
+more, so every marker check sees 375 bits of two valid words and is made when
+the second of them is accepted.
+
+- **Search.** In each word, the lock looks for an exact match of the 40-bit
+  sync field at every bit offset 0 to 255, and takes the lowest offset whose
+  lane field is below ``LANES`` and equal to the complement of its complement
+  byte, and whose count field is equal to the complement of its complement
+  nibble. The lane number ``l`` and count ``c`` of that marker are kept, and
+  the lane enters confirm.
+- **Confirm.** The next marker is expected exactly ``P`` bits after the
+  previous one, with count ``c + 1`` modulo 16. A marker at its expected place
+  is *good* when its 120 bits differ from ``marker_bits(l, c + 1)`` in at most
+  ``MARKER.TOLERANCE`` bits. ``MARKER.CONFIRM`` good markers in a row lock the
+  lane. A bad marker counts one mismatch and returns the lane to search, which
+  resumes with the word after the one in which the bad marker began.
+- **Locked.** Every expected marker is checked in the same way. A good marker
+  is reported to the alignment controller as a *tag*, the FIFO address of the
+  word that holds its first bit, its bit offset and its expected count. A bad
+  marker counts one mismatch. If the sync field matches exactly at an offset
+  of 1 to ``SLIP_BITS`` bits before or after the expected one, the marker is a
+  *slip* and the lane returns to search at once. Otherwise ``MARKER.LOSS`` bad
+  markers in a row return it to search. Either way one lock loss is counted.
+
+Tags of a locked lane are therefore exactly ``P`` bits apart with consecutive
+counts. A lane's FIFO address counts its valid words modulo ``FIFO_DEPTH``
+from reset.
+
+5.2 Alignment controller
+------------------------
+
+The controller waits until every lane is locked and the lane numbers of the
+lanes are distinct, which makes them complete. It then takes the next tag as
+the first of an attempt, and the tag's clock as the attempt's start. Tags
+accepted in the same clock are taken together. The attempt succeeds when
+every lane has delivered one tag with the first tag's count within
+``SKEW_WORDS`` clocks of the start. It fails with one skew error when a tag of
+another count arrives, when a lane delivers a second tag, or when
+``SKEW_WORDS`` clocks pass without a tag of every lane. After a failure the
+controller takes the next tag that arrives in a later clock as a new first
+tag. A lane's skew is the number of clocks between the start and its own tag,
+shown in ``LANE_STATUS.SKEW``.
+
+When an attempt succeeds the block is *aligned*. The read pointer of every
+lane is set to its tag's address and reading starts. A read takes one word
+from every lane in the same clock whenever every FIFO holds the word at its
+read pointer and the word after it. The aligned word of physical lane ``p``
+is bits ``o_p`` to ``o_p + 255`` of the two words, where ``o_p`` is the bit
+offset of its tag, and it becomes the word of logical lane ``l_p``. The first
+aligned word of every lane therefore begins with its marker.
+
+5.3 Gearbox and pair framing
+----------------------------
+
+The gearbox cuts the aligned words of each logical lane into slices of 17
+units (340 bits) and puts the slices of every lane side by side as one
+decoder word, unit ``u`` of decoder word ``w`` of a pair being unit
+``w x UNITS + u`` of the pair. A decoder word leaves whenever every lane has
+340 bits in hand. The first pair after alignment is a marker pair, and so is
+every ``AM_PERIOD``-th pair after it.
+
+5.4 End of alignment
+--------------------
+
+Alignment ends when a lane loses lock, when a write into a lane FIFO would
+overtake its read pointer (one FIFO overflow), when ``ALIGN.UNCORRECTABLE_RUN``
+pairs in a row have both codewords uncorrectable (0 turns this off), or at
+``CTRL.RESTART``. Every end but ``RESTART`` counts one alignment loss. At an
+end of alignment, every lane returns to search, the partly gathered decoder
+word and the pair being gathered at the gearbox are discarded, pairs whose last
+decoder word has left the gearbox are decoded and presented in full, and no
+further word enters the decoder until alignment is found again. The lane FIFOs
+keep being written.
+
+6 Decoding
+==========
+
+6.1 Correctable rule
+--------------------
+
+The result is defined by the code, not by the algorithm. A received codeword
+within distance 15 of a codeword is corrected to it, and any other is
+uncorrectable and leaves the block as received. A codeword with every
+syndrome zero is presented unchanged and counts as zero symbols corrected.
+
+6.2 Output
+----------
+
+A pair is presented as ``PAIR_WORDS`` words on consecutive clocks, ``fec_start``
+with its first, in unit order, with the parity units in their place at the
+end. The flags of a pair are known before its first word and stand on every
+word. Pairs are presented in the order they arrived. The last word of a pair
+is presented ``DECODE_LATENCY`` clocks after its last decoder word leaves the
+gearbox (section 9).
+
+With ``CTRL.CORRECT`` cleared the data passes uncorrected and
+``fec_uncorrectable`` marks every codeword with a nonzero syndrome. With
+``CTRL.INDICATE`` cleared ``fec_uncorrectable`` stays 0. A write of
+``CORRECT`` or ``INDICATE`` that lands at edge ``E`` applies to every pair
+whose first word is presented at edge ``E + 2`` or later, and to no pair
+presented earlier. The counters count the decoder's outcome in every mode.
+
+7 Statistics
+============
+
+The counters saturate at their maximum and are read as a snapshot. A
+``CNT_CTRL.SNAPSHOT`` that lands at edge ``E`` copies every counter as it
+stood before edge ``E`` into the readable registers at that one edge. A
+``CNT_CTRL.CLEAR`` that lands at edge ``E`` restarts every counter from the
+counts that land at edge ``E``, so a write with both bits loses no count. A
+pair's counts land ``COUNT_LATENCY`` clocks after its first word is presented,
+and a lane event's count lands within four clocks of the event. The counters
+are listed in the following table.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Counter
+     - Width
+     - Counts
+   * - ``CNT_PAIRS``
+     - 32
+     - Pairs presented
+   * - ``CNT_CW_CORRECTED``
+     - 32
+     - Codewords with 1 to 15 symbols corrected
+   * - ``CNT_CW_UNCORRECTABLE``
+     - 32
+     - Uncorrectable codewords
+   * - ``CNT_SYMBOLS``
+     - 32
+     - Symbols corrected
+   * - ``CNT_BITS``
+     - 48
+     - Bits corrected, the bits set in the error values
+   * - ``CNT_ALIGN_LOSS``
+     - 32
+     - Ends of alignment other than by ``RESTART``
+   * - ``CNT_SKEW_ERR``
+     - 32
+     - Failed alignment attempts
+   * - ``CNT_LANE_SYMBOLS[l]``
+     - 32
+     - Symbols corrected on logical lane ``l``, the units ``k`` with
+       ``k mod LANES = l``, A and B
+   * - ``CNT_MISMATCH[p]``
+     - 32
+     - Bad markers at their expected place on physical lane ``p``
+   * - ``CNT_LOCK_LOSS[p]``
+     - 32
+     - Returns to search from locked on physical lane ``p``
+   * - ``HIST[b]``
+     - 32
+     - Codewords with ``b`` symbols corrected, ``b`` from 0 to 15, and
+       uncorrectable codewords in ``HIST[16]``
+
+8 Registers
+===========
+
+8.1 Access
+----------
+
+The APB4 slave answers every transfer in its access phase with no wait state.
+``paddr[1:0]`` and ``pprot`` are ignored, and ``pstrb`` selects the bytes that
+a write changes. ``prdata`` is 0 except for reads of mapped registers.
+Reserved bits read 0 and ignore writes. ``pslverr`` is raised, and the write
+has no effect, for an address that is not in the table of section 8.2, a
+write to a read-only register, a write to ``AM_PERIOD`` whose merged value is
+below ``AM_PERIOD_MIN`` (19 at four lanes, 10 at two), and a write to
+``MARKER`` whose merged ``CONFIRM`` or ``LOSS`` is 0. Command bits act when
+written with 1 under their byte strobe and read 0.
+
+The settings that shape alignment (``AM_PERIOD``, ``MARKER`` and ``ALIGN``)
+are taken by the lane side at ``CTRL.RESTART`` and at the release of either
+reset, and a write alone changes only the register.
+
+8.2 Register map
+----------------
+
+The registers are listed in the following table. Offsets are in bytes, and
+the C header ``include/fr_fec_regs.h`` gives the same names.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields and reset values
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - [0] ``DP_RESET`` (0), [1] ``RESTART`` (command), [2] ``CORRECT`` (1),
+       [3] ``INDICATE`` (1)
+   * - 0x004
+     - ``AM_PERIOD``
+     - RW
+     - [11:0] marker period in pairs (1024)
+   * - 0x008
+     - ``MARKER``
+     - RW
+     - [3:0] ``TOLERANCE`` (3), [11:8] ``CONFIRM`` (2), [19:16] ``LOSS`` (3)
+   * - 0x00C
+     - ``ALIGN``
+     - RW
+     - [7:0] ``UNCORRECTABLE_RUN`` (8)
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - [0] ``ALIGNED``, [1] ``ALL_LOCKED``, [2] ``MAP_OK`` (every lane
+       locked with distinct lane numbers)
+   * - 0x014
+     - ``CNT_CTRL``
+     - RW
+     - [0] ``SNAPSHOT``, [1] ``CLEAR`` (commands)
+   * - 0x020 + 4p
+     - ``LANE_STATUS[p]``
+     - RO
+     - [1:0] lock state (0 search, 1 confirm, 2 locked), [15:8] lane number
+       found (0 in search), [22:16] ``SKEW`` in clocks of the last successful
+       attempt, one register for each physical lane ``p < LANES``
+   * - 0x100
+     - ``CNT_PAIRS``
+     - RO
+     - Snapshot
+   * - 0x104
+     - ``CNT_CW_CORRECTED``
+     - RO
+     - Snapshot
+   * - 0x108
+     - ``CNT_CW_UNCORRECTABLE``
+     - RO
+     - Snapshot
+   * - 0x10C
+     - ``CNT_SYMBOLS``
+     - RO
+     - Snapshot
+   * - 0x110
+     - ``CNT_BITS_LO``
+     - RO
+     - Snapshot, bits [31:0]
+   * - 0x114
+     - ``CNT_BITS_HI``
+     - RO
+     - Snapshot, bits [47:32] in [15:0]
+   * - 0x118
+     - ``CNT_ALIGN_LOSS``
+     - RO
+     - Snapshot
+   * - 0x11C
+     - ``CNT_SKEW_ERR``
+     - RO
+     - Snapshot
+   * - 0x120 + 4l
+     - ``CNT_LANE_SYMBOLS[l]``
+     - RO
+     - Snapshot, ``l < LANES``
+   * - 0x140 + 4p
+     - ``CNT_MISMATCH[p]``
+     - RO
+     - Snapshot, ``p < LANES``
+   * - 0x160 + 4p
+     - ``CNT_LOCK_LOSS[p]``
+     - RO
+     - Snapshot, ``p < LANES``
+   * - 0x180 + 4b
+     - ``HIST[b]``
+     - RO
+     - Snapshot, ``b`` from 0 to 16
+
+8.3 Requests that meet
+----------------------
+
+The outcome is fixed wherever two requests meet on one register or resource.
+
+- A count that lands at the edge of a snapshot is not in that snapshot and is
+  kept in the counter.
+- A read returns the register value as it stood before the edge at which the
+  read lands, like the live status registers.
+- A ``CORRECT`` or ``INDICATE`` write and a pair boundary follow section 6.2.
+- ``RESTART`` and a tag in the same clock: the restart wins, the tag is
+  dropped and every lane starts in search.
+- ``RESTART`` and an end of alignment by a lane in the same clock count no
+  alignment loss.
+- A ``CTRL`` write with ``DP_RESET`` and ``RESTART`` both 1 puts the datapath
+  in reset, and the settings are taken at its release.
+
+9 Latencies
+===========
+
+The latencies in the following table are fixed. ``DECODE_LATENCY`` is
+``fr_fec_pkg::DECODE_LATENCY``.
+
+.. list-table:: Latencies
+   :header-rows: 1
+
+   * - Path
+     - Clocks
+   * - Last decoder word of a pair to its last output word
+     - ``DECODE_LATENCY``
+   * - First output word of a pair to its counts (``COUNT_LATENCY``)
+     - 2
+
+10 Errors, limits and mode changes
+==================================
+
+The behaviour in each case of the following table follows from sections 5 to
+7.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - No marker, or a sync field in data
+     - The lane stays in search, or fails confirmation and returns to it
+   * - Lane numbers duplicated or missing
+     - The controller waits, and ``STATUS.MAP_OK`` and ``LANE_STATUS`` show
+       the lane map
+   * - Skew above ``SKEW_WORDS``, also by more than a marker period
+     - A skew error is counted for every attempt and alignment is not
+       declared, because the counts of a marker period apart differ
+   * - Valid gaps on a lane
+     - Absorbed by the FIFOs
+   * - A lane that gains or loses bits
+     - Its next marker shows a slip, the lane returns to search and alignment
+       ends at once (section 5.4)
+   * - More than 15 symbol errors in a codeword
+     - Uncorrectable, flagged and passed as received, unless a codeword lies
+       within 15
+   * - ``RESTART`` or an end of alignment mid-pair
+     - The pair being gathered is discarded, whole pairs are presented in
+       full, alignment starts from search
+   * - Datapath reset or ``rst_n`` mid-pair
+     - Every pair inside is dropped at once, and the pair being presented can
+       end short (section 3)
