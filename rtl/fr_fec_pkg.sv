@@ -255,8 +255,10 @@ package fr_fec_pkg;
   // is presented one edge after its error values.
   localparam int SYNDROME_LATENCY = 2;
   localparam int KES_LATENCY = 16;
-  localparam int DECISION_LATENCY = 10;
-  localparam int ERROR_LATENCY = 10;
+  // The decision waits for the root count over every word of the pair, and
+  // the error values of word 0 leave with it. Both are 10 at four lanes.
+  localparam int DECISION_LATENCY = PAIR_WORDS + 2;
+  localparam int ERROR_LATENCY = DECISION_LATENCY;
   localparam int DECODE_LATENCY = SYNDROME_LATENCY + KES_LATENCY + ERROR_LATENCY + PAIR_WORDS;
   localparam int COUNT_LATENCY = 2;
   localparam int CFG_LEAD = 2;
