@@ -314,8 +314,10 @@ The counters saturate at their maximum and are read as a snapshot. A
 stood before edge ``E`` into the readable registers at that one edge. A
 ``CNT_CTRL.CLEAR`` that lands at edge ``E`` restarts every counter from the
 counts that land at edge ``E``, so a write with both bits loses no count. A
-pair's counts land ``COUNT_LATENCY`` clocks after its first word is presented,
-and a lane event's count lands within four clocks of the event. The counters
+pair's counts land ``COUNT_LATENCY`` clocks after its last word is presented,
+because the bit counts need the error values of every word, and a lane event's
+count lands within four clocks of the event. A pair cut short by a reset is not
+counted. The counters
 are listed in the following table.
 
 .. list-table:: Counters
@@ -504,7 +506,7 @@ The latencies in the following table are fixed. ``DECODE_LATENCY`` is
      - Clocks
    * - Last decoder word of a pair to its last output word
      - ``DECODE_LATENCY``
-   * - First output word of a pair to its counts (``COUNT_LATENCY``)
+   * - Last output word of a pair to its counts (``COUNT_LATENCY``)
      - 2
 
 10 Errors, limits and mode changes
