@@ -408,6 +408,19 @@ mode. After an APPLY that changes ``MODE.NRZ`` and lands at edge ``E``, the
 updates up to edge ``E+11`` take words of the old line code, and the first
 word of the new line code reaches the loop at edge ``E+12``.
 
+Line-code switch. An APPLY that changes ``MODE.NRZ`` and lands at edge ``E``
+holds the loop at the edges ``E+1`` to ``E+23`` (``SWITCH_HOLD``). A held
+update takes its word as not valid (``v`` = 0), so ``PHASE`` advances by
+``FREQ >>> 7`` alone and ``FREQ``, the vote state and ``CDR_LOCKED`` keep
+their values. The held words were captured from 11 edges before to 11 edges
+after the first word of the new line code, which takes in every word of the
+old line code still in flight, and the transmitter must change its line code
+within that span. The hold counts edges whether the datapath is in reset or
+not, ``rst_n`` ends it, and an APPLY that leaves ``MODE.NRZ`` as it was starts
+none. Without the hold, PAM4 words sliced as NRZ (a closed eye and a detector
+sum biased by about -28 a symbol on the lock channel) kick ``PHASE`` and end a
+locked passage, and the closed words of the next switch then fire a vote.
+
 Manual mode and takeover. While ``LOOP`` is 0, at every edge at which the
 datapath is out of reset, ``PHASE`` takes ``{CDR_MANUAL.CODE, 9'b0}``,
 ``FREQ`` takes 0, and the vote state is cleared. The loop therefore takes
@@ -493,8 +506,10 @@ because the loop and that tap would chase the same zero crossing (section
 Loop design. The default gains follow from a loop simulation with 12 clocks of
 delay. At 128 symbols, ``KP`` = 4 and ``KI`` = 5 give a crossover of about
 1.7 MHz with 64 degrees of phase margin and 14.5 dB of gain margin at the
-measured detector gain of about 207 per code. The phase path alone holds about
-0.4 code a clock, far less than the 3.3 codes a clock of 200 ppm, so
+measured detector gain of about 207 per code. In NRZ the gain is about 373
+per code, 1.8 times as high because the mean square of ``m(d)`` is 9 against
+5, and the NRZ loop holds the same bounds with the same gains. The phase path
+alone holds about 0.4 code a clock, far less than the 3.3 codes a clock of 200 ppm, so
 acquisition must pass through cycle slips. A Mueller-Muller loop alone did not
 pull in at -200 ppm, because the detector's mean over a whole UI is biased and
 the 12 clocks of delay turn the averaged pull-in force, so the rotation vote
@@ -520,7 +535,14 @@ resets to 8 there. In the model, 4 still let PAM4 MLSE starts rotate and 16
 lost the PAM4 pull-in at 200 ppm. An NRZ rotation at 200 ppm can pass the eye
 of a mistuned set in one to three words, and its frequency pull-in needs the
 integral of closed words and those short passages, so ``PAM4_ONLY`` resets to
-1 at 128 symbols and takes both guards off NRZ words.
+1 at 128 symbols and takes both guards off NRZ words. With the guards on NRZ
+words at 128 symbols, even the tuned set of the lock channel gives NRZ
+passages of only 4 to 6 words at 200 ppm, so no vote fires. With a lower
+``VOTE_WORDS`` the phase settles about 0.3 UI from the true phase after three
+votes, where the NRZ detector sum (up to about 18,000 against 3,200 in PAM4)
+holds the remaining frequency error while the closed words hold the integral.
+The loop therefore takes over on NRZ at 128 symbols with ``PAM4_ONLY`` set,
+and the bit can be cleared once it has locked.
 
 6.7 Output
 ----------
@@ -1174,6 +1196,9 @@ The latencies below are in rising edges of ``clk``.
    * - ADC word captured to the loop update that uses it
      - 9
      - ``LOOP_LATENCY``
+   * - ``APPLY`` changing ``MODE.NRZ`` landing to the last loop update it holds
+     - 23
+     - ``SWITCH_HOLD``
    * - Code register through the AFE and back, to the newest samples of a word
      - 11
      -

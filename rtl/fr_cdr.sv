@@ -9,7 +9,7 @@ module fr_cdr
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         dp_rst_n,
-    // Only the clock-recovery fields of the configuration are read here
+    // Only the clock-recovery fields and the line code are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  fr_cfg_t                      cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -49,6 +49,41 @@ module fr_cdr
   );
 
   // --------------------------------------------------------------------------
+  // Line-code switch hold
+  // --------------------------------------------------------------------------
+  // An APPLY that changes MODE.NRZ turns the next SWITCH_HOLD loop updates
+  // into bubbles. Their words lie within 11 clocks of the first word of the
+  // new line code, where the transmitter may still send the other one, and a
+  // word sliced in the wrong line code gives a biased sum and a closed eye
+  // that would end a locked passage.
+  localparam int HOLD_W = $clog2(SWITCH_HOLD);
+
+  logic              nrz_before;
+  logic              switch_start;
+  logic [HOLD_W-1:0] switch_count;
+  logic              switch_hold;
+  logic              loop_valid;
+
+  assign switch_start = cfg.dp.mode.nrz != nrz_before;
+  assign switch_hold  = switch_start || switch_count != '0;
+  assign loop_valid   = detect_valid && !switch_hold;
+
+  // Counts through a datapath reset, because the APPLY can land with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrz_before   <= 1'b0;
+      switch_count <= '0;
+    end else begin
+      nrz_before <= cfg.dp.mode.nrz;
+      if (switch_start) begin
+        switch_count <= HOLD_W'(SWITCH_HOLD - 1);
+      end else if (switch_count != '0) begin
+        switch_count <= switch_count - 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Loop filter
   // --------------------------------------------------------------------------
   logic                    line_guarded;
@@ -74,7 +109,7 @@ module fr_cdr
       .lock_words  (cfg.cdr_lock_words),
       .vote_words  (guard_vote_words),
       .close_words (cfg.cdr_close_words),
-      .detect_valid(detect_valid),
+      .detect_valid(loop_valid),
       .detect_sum  (detect_sum),
       .detect_open (detect_open),
       .phase       (phase),
@@ -112,6 +147,9 @@ module fr_cdr
 
   a_never_both :
   assert property (@(posedge clk) disable iff (!rst_n) !(slip_forward && slip_backward));
+
+  a_switch_count :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_count < HOLD_W'(SWITCH_HOLD));
 `endif
 
 endmodule

@@ -257,6 +257,7 @@ package fr_pkg;
   localparam int RELEASE_LATENCY = 3;
   localparam int COUNT_LATENCY = 4;
   localparam int LOOP_LATENCY = 9;
+  localparam int SWITCH_HOLD = 23;
 
   // --------------------------------------------------------------------------
   // Helpers

@@ -24,6 +24,7 @@
 #define FR_RELEASE_LATENCY 3
 #define FR_COUNT_LATENCY   4
 #define FR_LOOP_LATENCY    9
+#define FR_SWITCH_HOLD     23
 #define FR_SYNC_EDGES      2
 #define FR_ADAPT_LATENCY   9
 #define FR_HIST_ENTRY      6
@@ -412,6 +413,7 @@ typedef struct {
   int run;
   int sign;
   int vote;
+  int switching;
 } fr_loop_trace;
 
 typedef struct {
@@ -458,6 +460,8 @@ typedef struct {
   int           unwrapped;
   int           last_code;
   int           first_word;
+  int           switch_nrz;
+  int           switch_hold;
   int64_t       slip_edge[FR_QUEUE];
   int           slip_kind[FR_QUEUE];
 

@@ -135,8 +135,9 @@
  * (the loop ran closed at this edge), 1 valid, 2 the word's NRZ bit, 3 open
  * (N_open >= OPEN_MIN), 4 integral held by KI_OPEN, 5 the word ended a
  * passage, 6 OPEN_RUN before the word, 7 the vote the passage's signs give
- * (-1, 0 or +1) and 8 the vote applied. Every field is 0 at an edge without
- * a closed-loop update.
+ * (-1, 0 or +1), 8 the vote applied and 9 held by a line-code switch (the
+ * word then counts as not valid). Every field is 0 at an edge without a
+ * closed-loop update.
  * ------------------------------------------------------------------------- */
 
 #ifdef __cplusplus

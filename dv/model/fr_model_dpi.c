@@ -159,7 +159,7 @@ int fr_rx_apb_wait(void *m, int write, int addr) {
 int fr_rx_loop_trace(void *m, int field) {
   const fr_loop_trace *trace = &((fr_model *)m)->rx.loop_trace;
   const int fields[] = {trace->update, trace->valid, trace->nrz, trace->open, trace->held,
-                        trace->ended, trace->run, trace->sign, trace->vote};
+                        trace->ended, trace->run, trace->sign, trace->vote, trace->switching};
 
   if (field < 0 || field >= (int)(sizeof fields / sizeof fields[0])) return 0;
   return fields[field];

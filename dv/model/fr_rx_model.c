@@ -712,12 +712,14 @@ void fr_loop_step(fr_loop_state *loop, const fr_cdr_regs *regs, const fr_loop_en
 }
 
 /* The detector output of the word captured nine edges ago reaches the loop
- * and is judged by the guards of its own line code */
+ * and is judged by the guards of its own line code. While a line-code switch
+ * holds the loop, the word acts as a bubble. */
 static void update_loop(fr_rx_model *rxm) {
   fr_loop_entry *head = &rxm->loop_queue[rxm->loop_head];
   fr_loop_entry word = {0, 0, 0, 0, 0};
   fr_loop_state before = rxm->loop;
   fr_loop_trace *trace = &rxm->loop_trace;
+  int switching = rxm->switch_hold > 0;
   fr_cdr_regs regs;
   int exit_neg;
 
@@ -725,6 +727,11 @@ static void update_loop(fr_rx_model *rxm) {
     word = *head;
     rxm->loop_head = (rxm->loop_head + 1) % FR_QUEUE;
     rxm->loop_count--;
+  }
+  if (switching) {
+    word.valid = 0;
+    word.detector = 0;
+    word.open = 0;
   }
   regs = fr_loop_guard(&rxm->cdr_before, word.nrz ? FR_MODE_NRZ : 0);
   fr_loop_step(&rxm->loop, &regs, &word);
@@ -741,6 +748,20 @@ static void update_loop(fr_rx_model *rxm) {
   trace->run = before.open_run;
   trace->sign = (before.entry_neg && !exit_neg) ? 1 : (!before.entry_neg && exit_neg) ? -1 : 0;
   trace->vote = rxm->loop.vote;
+  trace->switching = switching;
+}
+
+/* An APPLY that changes MODE.NRZ and lands at edge E holds the loop at the
+ * edges E + 1 to E + FR_SWITCH_HOLD, with the datapath in reset or not. The
+ * words of those updates were captured up to 11 edges either side of the
+ * first word of the new line code. */
+static void begin_switch(fr_rx_model *rxm) {
+  const fr_dp_regs *before = &rxm->active_history[(rxm->edge + FR_APPLY_LATENCY) % (FR_APPLY_LATENCY + 1)];
+  int nrz = (before->mode & FR_MODE_NRZ) != 0;
+
+  if (nrz == rxm->switch_nrz) return;
+  rxm->switch_nrz = nrz;
+  rxm->switch_hold = FR_SWITCH_HOLD;
 }
 
 /* A slip raised at this edge applies to the ADC word captured AFE_LATENCY
@@ -817,6 +838,7 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
   }
 
   land_counts(rxm);
+  begin_switch(rxm);
   adapt(rxm);
   fr_hist_edge(&rxm->hist, rxm->edge, (int)(rxm->hist_run_before & FR_HIST_CTRL_RUN), rxm->hist_clear,
                rxm->dp_set);
@@ -849,6 +871,7 @@ void fr_rxm_edge(fr_rx_model *rxm, const int *adc, const int64_t *adc_symbol) {
     accept(rxm, adc, adc_symbol);
   }
   track_slip(rxm);
+  if (rxm->switch_hold > 0) rxm->switch_hold--;
 
   /* release */
   if (rxm->dp_clear) rxm->clear_edge = rxm->edge;

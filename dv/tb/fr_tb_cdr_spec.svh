@@ -32,6 +32,7 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
   bit          spec_dp_reset;
   int          spec_release_edge;
   int          spec_fill_align;
+  int          spec_switch_edge;
   fr_tb_config spec_sets        [$];
   int          spec_set_edges   [$];
 
@@ -107,6 +108,7 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     spec_dp_reset     = 1'b1;
     spec_release_edge = 0;
     spec_fill_align   = 0;
+    spec_switch_edge  = -SWITCH_HOLD - 1;
     reset_set         = new();
     spec_sets.delete();
     spec_set_edges.delete();
@@ -178,6 +180,7 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
         if (item.wdata[1]) begin
           spec_sets.push_back(spec_set_of_shadow());
           spec_set_edges.push_back(at_edge);
+          if (spec_sets[$].nrz != spec_sets[$-1].nrz) spec_switch_edge = at_edge;
         end
         if (item.wdata[0] && !spec_dp_reset) begin
           spec_dp_reset = 1'b1;
@@ -421,6 +424,11 @@ class fr_tb_cdr_spec extends fr_tb_unit_tests;
     if (spec_pending.exists(at_edge)) begin
       word = spec_pending[at_edge];
       spec_pending.delete(at_edge);
+    end
+
+    // An APPLY that changed the line code turns the next words into bubbles
+    if (at_edge > spec_switch_edge && at_edge <= spec_switch_edge + SWITCH_HOLD) begin
+      word = '{1'b0, 0, 0};
     end
     guarded = !(spec_image[FR_CDR_FD][29] && spec_sets[$].nrz);
     open    = word.open_count >= spec_field(FR_CDR_FD, 16, OPEN_MIN_W);
