@@ -24,7 +24,8 @@ typedef enum int {
   TRACE_ENDED,
   TRACE_RUN,
   TRACE_SIGN,
-  TRACE_VOTE
+  TRACE_VOTE,
+  TRACE_SWITCH
 } loop_trace_field_t;
 
 class fr_tb_cdr_tests extends fr_tb_tests;
@@ -1333,22 +1334,26 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   // ==========================================================================
   // The loop tracks the lock channel at +-200 ppm while APPLY switches the
   // line code both ways, with the transmitter switched a few clocks before or
-  // after, and PAM4_ONLY is changed at half time. Before that, a datapath
-  // reset lands with an APPLY (odd seeds) or the release does (even seeds).
-  // At every closed-loop update the testbench takes the word's line code from
-  // the APPLY edges (the set of the ADC word captured LOOP_LATENCY edges
-  // before) and the guards from CDR_FD and CDR_LOCK as they stood before the
-  // edge, and checks the held integral and the vote of the model's update.
-  // The design follows the model bit for bit through pi_code and the CDR_FREQ
-  // and CDR_PHASE reads. An update is decisive when the active mode would
-  // have judged it otherwise, and the PAM4_ONLY half must have some.
+  // after. Before that, a datapath reset lands with an APPLY (odd seeds) or
+  // the release does (even seeds), and the loop locks in NRZ with PAM4_ONLY
+  // at its reset value. tb_cdr_line_code keeps that value through the
+  // switches, and tb_cdr_line_code_toggle writes the other one before the
+  // first switch.
   //
-  // Words detected in the wrong line code while the transmitter and the
-  // receiver disagree kick the phase through the proportional term, so the
-  // largest error is only reported, and the run must keep the RMS target and
-  // make no sampler move. At 16 symbols 200 ppm is a drift of 0.4 code a
-  // clock, which the phase path holds without a rotation, so votes are only
-  // counted there.
+  // At every closed-loop update the testbench takes the switch hold from the
+  // APPLY edges that changed the line code, the word's line code from the
+  // APPLY edges (the set of the ADC word captured LOOP_LATENCY edges before)
+  // and the guards from CDR_FD and CDR_LOCK as they stood before the edge,
+  // and checks the hold, the held integral and the vote of the model's
+  // update. The design follows the model bit for bit through pi_code and the
+  // CDR_FREQ and CDR_PHASE reads. Every word of a replaced line code falls in
+  // a hold, so the word's own line code and the active mode agree on every
+  // other update.
+  //
+  // From the first read of CDR_LOCKED on, every slot must stay within the
+  // lock bound and the sampler must not move. At 16 symbols 200 ppm is a
+  // drift of 0.4 code a clock, which the phase path holds without a
+  // rotation, so votes are only counted there.
   localparam int SWITCHES = 12;
   localparam int WORD_CODE_LAG = APPLY_LATENCY + LOOP_LATENCY;
   localparam data_t CDR_FD_PAM4_ONLY = 32'h2000_0000;
@@ -1358,9 +1363,8 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     int held[2];
     int votes[2];
     int words[2];
-    int decisive_held;
-    int decisive_votes;
     int old_words;
+    int switch_updates;
   } guard_counts_t;
 
   // verilog_format: off
@@ -1373,6 +1377,8 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   data_t         fd_values      [$];
   guard_counts_t guard_counts   [2];
   bit            line_nrz;
+  bit            line_tracking;
+  int            line_locked_edge;
   int            switch_edge;
   int            switch_lead;
   // verilog_format: on
@@ -1398,6 +1404,18 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     return nrz;
   endfunction
 
+  // An APPLY that changes the line code and lands at E holds the updates at
+  // E + 1 to E + SWITCH_HOLD
+  function bit switch_held(int at_edge);
+    for (int i = 1; i < mode_edges.size(); i++) begin
+      if (mode_nrz[i] != mode_nrz[i-1] && at_edge > mode_edges[i] &&
+          at_edge <= mode_edges[i] + SWITCH_HOLD) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function data_t fd_after(int at_edge);
     data_t value = cdr_fd_reset();
     foreach (fd_edges[i]) if (fd_edges[i] <= at_edge) value = fd_values[i];
@@ -1420,34 +1438,48 @@ class fr_tb_cdr_tests extends fr_tb_tests;
   function void check_update();
     bit    own;
     bit    active;
+    bit    switching;
     data_t fd;
     bit    open;
     bit    ended;
     int    run;
     int    sign;
-    bit    held[2];
-    int    vote[2];
+    bit    held;
+    int    vote;
     int    half;
     take_landings();
-    if (fr_rx_loop_trace(model, TRACE_UPDATE) == 0 || fr_rx_loop_trace(model, TRACE_VALID) == 0)
+    if (fr_rx_loop_trace(model, TRACE_UPDATE) == 0) return;
+    fd        = fd_after(edge_count - 1);
+    half      = (fd & CDR_FD_PAM4_ONLY) != 0 ? 1 : 0;
+    switching = switch_held(edge_count);
+    require(fr_rx_loop_trace(model, TRACE_SWITCH) == int'(switching), $sformatf(
+            "edge %0d: switch hold %0d, the APPLY edges give %0d",
+            edge_count,
+            fr_rx_loop_trace(model, TRACE_SWITCH),
+            switching
+            ));
+    if (switching) begin
+      require(fr_rx_loop_trace(model, TRACE_VALID) == 0 && fr_rx_loop_trace(model, TRACE_VOTE) == 0,
+              $sformatf("edge %0d: an update in a switch hold took its word", edge_count));
+      guard_counts[half].switch_updates++;
       return;
+    end
+    if (fr_rx_loop_trace(model, TRACE_VALID) == 0) return;
     own    = nrz_after(edge_count - WORD_CODE_LAG);
     active = nrz_after(edge_count - 1);
-    fd     = fd_after(edge_count - 1);
     open   = fr_rx_loop_trace(model, TRACE_OPEN) != 0;
     ended  = fr_rx_loop_trace(model, TRACE_ENDED) != 0;
     run    = fr_rx_loop_trace(model, TRACE_RUN);
     sign   = fr_rx_loop_trace(model, TRACE_SIGN);
-    judge(own, fd, open, ended, run, sign, held[0], vote[0]);
-    judge(active, fd, open, ended, run, sign, held[1], vote[1]);
+    judge(own, fd, open, ended, run, sign, held, vote);
     require(fr_rx_loop_trace(model, TRACE_NRZ) == int'(own), $sformatf(
             "edge %0d: the word reaching the loop carries NRZ %0d, its set has %0d",
             edge_count,
             fr_rx_loop_trace(model, TRACE_NRZ),
             own
             ));
-    require(fr_rx_loop_trace(model, TRACE_HELD) == int'(held[0]) &&
-                fr_rx_loop_trace(model, TRACE_VOTE) == vote[0], $sformatf(
+    require(fr_rx_loop_trace(model, TRACE_HELD) == int'(held) &&
+                fr_rx_loop_trace(model, TRACE_VOTE) == vote, $sformatf(
             "edge %0d: %s word, open %0d, run %0d: held %0d vote %0d, its guards give %0d and %0d",
             edge_count,
             own ? "NRZ" : "PAM4",
@@ -1455,16 +1487,13 @@ class fr_tb_cdr_tests extends fr_tb_tests;
             run,
             fr_rx_loop_trace(model, TRACE_HELD),
             fr_rx_loop_trace(model, TRACE_VOTE),
-            held[0],
-            vote[0]
+            held,
+            vote
             ));
-    half = (fd & CDR_FD_PAM4_ONLY) != 0 ? 1 : 0;
     guard_counts[half].words[own]++;
-    if (held[0]) guard_counts[half].held[own]++;
-    if (vote[0] != 0) guard_counts[half].votes[own]++;
+    if (held) guard_counts[half].held[own]++;
+    if (vote != 0) guard_counts[half].votes[own]++;
     if (own != active) guard_counts[half].old_words++;
-    if (held[0] != held[1]) guard_counts[half].decisive_held++;
-    if (vote[0] != vote[1]) guard_counts[half].decisive_votes++;
   endfunction
 
   task step(int count = 1);
@@ -1478,7 +1507,8 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     while (!item.done) step();
   endtask
 
-  // Runs with CDR_FREQ, CDR_PHASE and STATUS read throughout
+  // Runs with CDR_FREQ, CDR_PHASE and STATUS read throughout, and notes the
+  // first read after the takeover in NRZ that shows CDR_LOCKED
   task run_checked(int clocks);
     fr_tb_apb_item item;
     int            last_edge;
@@ -1492,6 +1522,10 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       endcase
       item = post(1'b0, addr, 0, 0, 0, rng.range(0, 6));
       wait_item(item);
+      if (addr == FR_STATUS && line_tracking && line_locked_edge == 0 &&
+          (item.rdata & STATUS_CDR_LOCKED) != 0) begin
+        line_locked_edge = item.edge_landed;
+      end
     end
   endtask
 
@@ -1538,7 +1572,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     line_nrz = nrz;
   endtask
 
-  task test_cdr_line_code();
+  task test_cdr_line_code(bit toggle);
     fr_tb_apb_item item;
     data_t         fd;
     data_t         status;
@@ -1547,12 +1581,10 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     real           rms;
     real           dummy;
     int            settled;
-    int            first_half;
+    int            half;
     start_lock_link();
     true_phases[0] = true_phase;
-    first_half     = seed % 2;
-    fd             = first_half != 0 ? cdr_fd_reset() | CDR_FD_PAM4_ONLY :
-                                       cdr_fd_reset() & ~CDR_FD_PAM4_ONLY;
+    fd             = cdr_fd_reset();
     mode_edges.push_back(0);
     mode_nrz.push_back(1'b0);
     line_nrz = 1'b0;
@@ -1578,14 +1610,19 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     end
     wait_item(item);
     note_dp_reset(item, 1'b0);
-    line_nrz      = 1'b1;
-    takeover_edge = item.edge_landed;
+    line_nrz       = 1'b1;
+    line_tracking  = 1'b1;
+    takeover_edge  = item.edge_landed;
     true_phases[1] = fr_model_true_phase(model);
     run_checked(LOCK_HOLD_FROM);
+    require(line_locked_edge > 0, $sformatf(
+            "CDR_LOCKED not read within %0d clocks of the takeover in NRZ", LOCK_HOLD_FROM));
 
-    // Switches both ways, PAM4_ONLY changed at half time
+    // Switches both ways
+    if (toggle) fd ^= CDR_FD_PAM4_ONLY;
+    half = (fd & CDR_FD_PAM4_ONLY) != 0 ? 1 : 0;
+    write_fd(fd);
     for (int round = 0; round < SWITCHES; round++) begin
-      if (round == SWITCHES / 2) write_fd(fd ^ CDR_FD_PAM4_ONLY);
       if (line_nrz) switch_line_code(1'b0, rng.range(1, 6));
       else switch_line_code(1'b1, rng.range(-5, 5));
       run_checked(rng.range(150, 400));
@@ -1593,33 +1630,38 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     run_checked(200);
 
     // Figures over the tracking run
-    phase_figures(takeover_edge + LOCK_HOLD_FROM, edge_count - 1, largest, dummy);
+    phase_figures(line_locked_edge, edge_count - 1, largest, dummy);
     phase_figures(takeover_edge + LOCK_RMS_FROM, edge_count - 1, dummy, rms);
     settled = settle_edge(takeover_edge + 1, edge_count - 1, LOCK_BOUND) - takeover_edge;
     $display(
-        "tb: line-code switches, %0d symbols, %0d ppm, true phase %.4f UI in PAM4 and %.4f UI in NRZ: within 1/16 UI from clock %0d, largest error %.4f UI from clock %0d, RMS %.4f UI from clock %0d to %0d",
-        SYMBOLS, ppm, true_phases[0], true_phases[1], settled, largest, LOCK_HOLD_FROM, rms,
-        LOCK_RMS_FROM, edge_count - 1 - takeover_edge);
-    for (int half = 0; half < 2; half++) begin
+        "tb: line-code switches, %0d symbols, %0d ppm, PAM4_ONLY %0d, true phase %.4f UI in PAM4 and %.4f UI in NRZ: CDR_LOCKED read at clock %0d, within 1/16 UI from clock %0d, largest error %.4f UI from the lock, RMS %.4f UI from clock %0d to %0d",
+        SYMBOLS, ppm, half, true_phases[0], true_phases[1], line_locked_edge - takeover_edge,
+        settled, largest, rms, LOCK_RMS_FROM, edge_count - 1 - takeover_edge);
+    for (int index = 0; index < 2; index++) begin
       $display(
-          "tb: PAM4_ONLY %0d: %0d PAM4 and %0d NRZ words, held %0d and %0d, votes %0d and %0d, %0d words of a replaced line code, %0d held and %0d votes decided by the word's own line code",
-          half, guard_counts[half].words[0], guard_counts[half].words[1],
-          guard_counts[half].held[0], guard_counts[half].held[1], guard_counts[half].votes[0],
-          guard_counts[half].votes[1], guard_counts[half].old_words,
-          guard_counts[half].decisive_held, guard_counts[half].decisive_votes);
-      require(guard_counts[half].words[0] > 0 && guard_counts[half].words[1] > 0, $sformatf(
-              "PAM4_ONLY %0d saw no word of one line code", half));
-      require(guard_counts[half].old_words > 0, $sformatf(
-              "PAM4_ONLY %0d: no update judged a word of a replaced line code", half));
+          "tb: PAM4_ONLY %0d: %0d PAM4 and %0d NRZ words, held %0d and %0d, votes %0d and %0d, %0d updates in switch holds, %0d words of a replaced line code outside them",
+          index, guard_counts[index].words[0], guard_counts[index].words[1],
+          guard_counts[index].held[0], guard_counts[index].held[1], guard_counts[index].votes[0],
+          guard_counts[index].votes[1], guard_counts[index].switch_updates,
+          guard_counts[index].old_words);
+      require(guard_counts[index].old_words == 0, $sformatf(
+              "PAM4_ONLY %0d: a word of a replaced line code reached the loop outside a switch hold",
+              index));
     end
-    require(guard_counts[1].decisive_held + guard_counts[1].decisive_votes > 0,
-            "no update where the word's own line code decided the guards");
+    require(guard_counts[half].words[0] > 0 && guard_counts[half].words[1] > 0, $sformatf(
+            "PAM4_ONLY %0d saw no word of one line code", half));
+    require(guard_counts[half].switch_updates >= SWITCHES * SWITCH_HOLD, $sformatf(
+            "%0d updates in switch holds, %0d switches", guard_counts[half].switch_updates,
+            SWITCHES));
     require(guard_counts[0].held[0] + guard_counts[0].held[1] + guard_counts[1].held[0] > 0,
             "no integral was held");
     if (SYMBOLS >= 32) begin
       require(guard_counts[0].votes[0] + guard_counts[0].votes[1] + guard_counts[1].votes[0] +
                   guard_counts[1].votes[1] > 0, "no vote");
     end
+    require(largest <= LOCK_BOUND, $sformatf(
+            "phase error %.4f UI after CDR_LOCKED was read at clock %0d, the bound is 1/16 UI",
+            largest, line_locked_edge - takeover_edge));
     require(rms <= RMS_BOUND, $sformatf(
             "RMS phase error %.4f UI from clock %0d, the target is 1/32 UI", rms, LOCK_RMS_FROM));
 
@@ -1628,7 +1670,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
     status = item.rdata;
     require((status & STATUS_CDR_LOCKED) != 0, "CDR_LOCKED low at the end of the switches");
     step(RX_LATENCY + DETECT_DELAY + COUNT_LATENCY + 8);
-    check_accounting(1'b0, takeover_edge + LOCK_HOLD_FROM);
+    check_accounting(1'b0, line_locked_edge);
     pass(4000);
   endtask
 
@@ -1667,7 +1709,7 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_cdr_registers":                            lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_close_words":                              lock_channel(-200, 1'b1);
       "tb_freq_saturation":                          lock_channel(0, 1'b1);
-      "tb_cdr_line_code":                            lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
+      "tb_cdr_line_code", "tb_cdr_line_code_toggle": lock_channel(seed % 2 == 0 ? -200 : 200, 1'b1);
       "tb_random_cdr": begin
         lock_channel(rng.range(-200, 200), 1'b1);
         set_mismatch();
@@ -1697,7 +1739,8 @@ class fr_tb_cdr_tests extends fr_tb_tests;
       "tb_random_cdr":                               test_random_cdr();
       "tb_close_words":                              test_close_words();
       "tb_freq_saturation":                          test_freq_saturation();
-      "tb_cdr_line_code":                            test_cdr_line_code();
+      "tb_cdr_line_code":                            test_cdr_line_code(1'b0);
+      "tb_cdr_line_code_toggle":                     test_cdr_line_code(1'b1);
       default:                                       super.run();
     endcase
   endtask

@@ -68,7 +68,8 @@ TB_TESTS_16 := $(foreach test,$(TB_DIRECTED),$(test):1 $(test):2) \
                $(foreach test,$(TB_ADAPT),$(test):1 $(test):2) \
                tb_adapt_loop:1 tb_adapt_loop:2 \
                $(foreach test,$(TB_COVER),$(test):1 $(test):2) \
-               $(foreach seed,$(TB_LOCK_SEEDS),tb_cdr_line_code:$(seed))
+               $(foreach seed,$(TB_LOCK_SEEDS),tb_cdr_line_code:$(seed)) \
+               tb_cdr_line_code_toggle:1 tb_cdr_line_code_toggle:2
 
 # ----------------------------------------------------------------------------
 # Product size, 128 symbols a clock
@@ -96,7 +97,8 @@ TB_TESTS_128 := $(foreach test,$(TB_DIRECTED),$(test):3) \
                 tb_lock_plus_afe8:1 tb_lock_minus_afe8:2 \
                 tb_mlse_pam4_gray_precode:3 tb_mlse_nrz:3 \
                 $(foreach test,$(TB_MODE),$(test):3) \
-                tb_adapt_pam4_mlse:3 tb_adapt_loop:3 tb_cdr_line_code:3
+                tb_adapt_pam4_mlse:3 tb_adapt_loop:3 \
+                $(foreach seed,$(TB_LOCK_SEEDS),tb_cdr_line_code:$(seed) tb_cdr_line_code_toggle:$(seed))
 
 # ----------------------------------------------------------------------------
 # Simulator, at 16 symbols
@@ -140,4 +142,4 @@ TB_TESTS_128 += tb_cdr_spec_lock_pam4:1
 # ----------------------------------------------------------------------------
 # Known failures
 # ----------------------------------------------------------------------------
-TB_KNOWN_FAIL := tb128/tb_cdr_line_code:3
+TB_KNOWN_FAIL :=
