@@ -101,10 +101,16 @@ module fr_word_delay #(
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(DEPTH));
 
+  // Fill of the edge before, for the check of one step
+  logic [FILL_W-1:0] fill_before;
+
+  always_ff @(posedge clk) begin
+    fill_before <= fill;
+  end
+
   a_fill_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !full |=> fill == $past(
-      fill
-  ) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !full |=> fill == fill_before + 1'b1);
 
   a_fill_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid || full |=> $stable(fill));
