@@ -1,0 +1,33 @@
+// ============================================================================
+// fr_fec_top_2.f
+// FEC decoder, small build, two lanes
+// ============================================================================
+
++define+FR_FEC_LANES=2
++incdir+rtl
+
+// Packages and wrappers
+rtl/fr_pkg.sv
+rtl/fr_fec_pkg.sv
+rtl/fr_reset_sync.sv
+rtl/fr_ram_1r1w.sv
+
+// Registers and statistics
+rtl/fr_fec_regs_pkg.sv
+rtl/fr_fec_counters.sv
+rtl/fr_fec_regs_file.sv
+rtl/fr_fec_regs.sv
+
+// Lane side
+rtl/fr_fec_lock.sv
+rtl/fr_fec_deskew.sv
+rtl/fr_fec_gearbox.sv
+
+// Decoder
+rtl/fr_fec_syndrome.sv
+rtl/fr_fec_kes.sv
+rtl/fr_fec_chien.sv
+rtl/fr_fec_correct.sv
+
+// Top level
+rtl/fr_fec_top.sv
