@@ -601,3 +601,8 @@ pnr-netlist: pnr-synth
 # ----------------------------------------------------------------------------
 clean:
 	rm -rf $(BUILD)
+
+include dv/fec/fec.mk
+
+lint: fec-lint
+elab: fec-elab
