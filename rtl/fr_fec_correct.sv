@@ -232,27 +232,29 @@ module fr_fec_correct
   // --------------------------------------------------------------------------
   // Word statistics
   // --------------------------------------------------------------------------
-  // The counts follow the decoder's outcome whatever CORRECT and INDICATE say
-  localparam int WORD_BITS_W = $clog2(DECODER_BITS + 1);
-  localparam int WORD_LANE_W = $clog2(2 * SLICE_UNITS + 1);
+  // The counts follow the decoder's outcome whatever CORRECT and INDICATE say.
+  // Each unit is counted in this stage and the units are summed in the next,
+  // because a count over a lane or the whole word misses the clock at the
+  // slow corner.
+  localparam int UNIT_ONES_W = $clog2(UNIT_BITS + 1);
+  localparam int UNIT_SYMBOLS_W = $clog2(CODEWORDS + 1);
 
-  logic [WORD_BITS_W-1:0]                   word_bits_next;
-  logic [      LANES-1:0][ WORD_LANE_W-1:0] word_lane_next;
-  logic                                     count_valid;
-  logic                                     count_first;
-  logic                                     count_last;
-  logic [BITS_PAIR_W-1:0]                   word_bits;
-  logic [      LANES-1:0][LANE_COUNT_W-1:0] word_lane_symbols;
+  logic [UNITS-1:0][   UNIT_ONES_W-1:0] unit_bits_next;
+  logic [UNITS-1:0][UNIT_SYMBOLS_W-1:0] unit_symbols_next;
+  logic                                 count_valid;
+  logic                                 count_first;
+  logic                                 count_last;
+  logic [UNITS-1:0][   UNIT_ONES_W-1:0] unit_bits;
+  logic [UNITS-1:0][UNIT_SYMBOLS_W-1:0] unit_symbols;
 
   always_comb begin
-    word_bits_next = '0;
-    word_lane_next = '0;
     for (int u = 0; u < UNITS; u++) begin
+      unit_bits_next[u]    = '0;
+      unit_symbols_next[u] = '0;
       for (int c = 0; c < CODEWORDS; c++) begin
         if (mode_correctable[c]) begin
-          word_bits_next = word_bits_next + WORD_BITS_W'($countones(errors[c].value[u]));
-          word_lane_next[u%LANES] = word_lane_next[u%LANES]
-              + WORD_LANE_W'(errors[c].value[u] != '0);
+          unit_bits_next[u] = unit_bits_next[u] + UNIT_ONES_W'($countones(errors[c].value[u]));
+          unit_symbols_next[u] = unit_symbols_next[u] + UNIT_SYMBOLS_W'(errors[c].value[u] != '0);
         end
       end
     end
@@ -260,20 +262,20 @@ module fr_fec_correct
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_valid       <= 1'b0;
-      count_first       <= 1'b0;
-      count_last        <= 1'b0;
-      word_bits         <= '0;
-      word_lane_symbols <= '0;
+      count_valid <= 1'b0;
+      count_first <= 1'b0;
+      count_last  <= 1'b0;
     end else begin
       count_valid <= data_valid;
       count_first <= data_first;
       count_last  <= data_valid && data_index == WORD_INDEX_W'(LAST_INDEX);
-      word_bits   <= data_valid ? BITS_PAIR_W'(word_bits_next) : '0;
-      for (int l = 0; l < LANES; l++) begin
-        word_lane_symbols[l] <= data_valid ? LANE_COUNT_W'(word_lane_next[l]) : '0;
-      end
     end
+  end
+
+  // The unit counts are read only under count_valid
+  always_ff @(posedge clk) begin
+    unit_bits    <= unit_bits_next;
+    unit_symbols <= unit_symbols_next;
   end
 
   // --------------------------------------------------------------------------
@@ -285,9 +287,14 @@ module fr_fec_correct
   logic [      LANES-1:0][LANE_COUNT_W-1:0] running_lane_symbols;
 
   always_comb begin
-    running_bits = (count_first ? '0 : pair_bits) + word_bits;
+    running_bits = count_first ? '0 : pair_bits;
     for (int l = 0; l < LANES; l++) begin
-      running_lane_symbols[l] = (count_first ? '0 : pair_lane_symbols[l]) + word_lane_symbols[l];
+      running_lane_symbols[l] = count_first ? '0 : pair_lane_symbols[l];
+    end
+    for (int u = 0; u < UNITS; u++) begin
+      running_bits = running_bits + BITS_PAIR_W'(unit_bits[u]);
+      running_lane_symbols[u%LANES] = running_lane_symbols[u%LANES]
+          + LANE_COUNT_W'(unit_symbols[u]);
     end
   end
 
@@ -422,9 +429,17 @@ module fr_fec_correct
       pair_event.lane_symbols
   ) == int'(pair_event.symbols[0]) + int'(pair_event.symbols[1]));
 
+  function automatic int bits_total(input logic [UNITS-1:0][UNIT_ONES_W-1:0] counts);
+    int total;
+    total = 0;
+    for (int u = 0; u < UNITS; u++) total += int'(counts[u]);
+    return total;
+  endfunction
+
   a_bits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      data_valid |-> 32'(word_bits_next) <= 2 * T * SYMBOL_W);
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> bits_total(
+      unit_bits_next
+  ) <= 2 * T * SYMBOL_W);
 `endif
 
 endmodule
