@@ -259,8 +259,10 @@ module fr_fec_regs
   // --------------------------------------------------------------------------
   // Write checks
   // --------------------------------------------------------------------------
-  // AM_PERIOD and MARKER are checked on their own merged values to keep the
+  // Writes merge with the value of the settings register addressed, and
+  // AM_PERIOD and MARKER are checked on their own merged values, to keep the
   // read mux out of the write enables.
+  word_t                   settings_value;
   word_t                   write_value;
   logic  [AM_PERIOD_W-1:0] am_period_merged;
   logic  [  CONFIRM_W-1:0] confirm_merged;
@@ -270,7 +272,17 @@ module fr_fec_regs
   logic                    error;
   logic                    write;
 
-  assign write_value = merge_bytes(read_value, apb_req.pwdata, apb_req.pstrb);
+  always_comb begin
+    case (address)
+      CTRL_OFFSET:      settings_value = ctrl_value;
+      AM_PERIOD_OFFSET: settings_value = am_period_value;
+      MARKER_OFFSET:    settings_value = marker_value;
+      ALIGN_OFFSET:     settings_value = align_value;
+      default:          settings_value = '0;
+    endcase
+  end
+
+  assign write_value = merge_bytes(settings_value, apb_req.pwdata, apb_req.pstrb);
 
   assign am_period_merged = AM_PERIOD_W'(merge_bytes(
       am_period_value, apb_req.pwdata, apb_req.pstrb
@@ -292,19 +304,22 @@ module fr_fec_regs
   // --------------------------------------------------------------------------
   // Write enables and commands
   // --------------------------------------------------------------------------
-  // Command bits read 0, so the merged value holds them only where their
-  // byte was written.
-  logic write_ctrl;
-  logic write_cnt_ctrl;
-  logic restart_request;
-  logic snapshot;
-  logic clear;
+  // CTRL and CNT_CTRL are always writable, so their enables skip the error
+  // checks. That keeps the snapshot and clear short on their way to every
+  // counter. Command bits read 0, so only a written byte holds them.
+  word_t command_bits;
+  logic  write_ctrl;
+  logic  write_cnt_ctrl;
+  logic  restart_request;
+  logic  snapshot;
+  logic  clear;
 
-  assign write_ctrl      = write && (address == CTRL_OFFSET);
-  assign write_cnt_ctrl  = write && (address == CNT_CTRL_OFFSET);
-  assign restart_request = write_ctrl && write_value[CTRL_RESTART_BIT];
-  assign snapshot        = write_cnt_ctrl && write_value[CNT_SNAPSHOT_BIT];
-  assign clear           = write_cnt_ctrl && write_value[CNT_CLEAR_BIT];
+  assign command_bits    = merge_bytes('0, apb_req.pwdata, apb_req.pstrb);
+  assign write_ctrl      = access && apb_req.pwrite && (address == CTRL_OFFSET);
+  assign write_cnt_ctrl  = access && apb_req.pwrite && (address == CNT_CTRL_OFFSET);
+  assign restart_request = write_ctrl && command_bits[CTRL_RESTART_BIT];
+  assign snapshot        = write_cnt_ctrl && command_bits[CNT_SNAPSHOT_BIT];
+  assign clear           = write_cnt_ctrl && command_bits[CNT_CLEAR_BIT];
 
   // --------------------------------------------------------------------------
   // Settings registers
@@ -402,6 +417,9 @@ module fr_fec_regs
   a_read_keeps_settings :
   assert property (@(posedge clk) disable iff (!rst_n) read_access || (access && error) |=>
       settings == past_settings && dp_reset == past_dp_reset && !restart);
+
+  a_commands_never_refused :
+  assert property (@(posedge clk) write_ctrl || write_cnt_ctrl |-> !error);
 
   a_error_no_command :
   assert property (@(posedge clk) access && error |-> !restart_request && !snapshot && !clear);
