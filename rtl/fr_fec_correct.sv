@@ -102,6 +102,8 @@ module fr_fec_correct
   // --------------------------------------------------------------------------
   // Data delay
   // --------------------------------------------------------------------------
+  // The marker flag of the pair takes one bit above the data, which costs no
+  // macro because the last column of the row has bits to spare.
   logic [ROW_W-1:0] row;
 
   fr_ram_1r1w #(
