@@ -259,6 +259,8 @@ package fr_fec_pkg;
   localparam int ERROR_LATENCY = 10;
   localparam int DECODE_LATENCY = SYNDROME_LATENCY + KES_LATENCY + ERROR_LATENCY + PAIR_WORDS;
   localparam int COUNT_LATENCY = 2;
+  // Edges from the lane word that completes a marker's window to its tag
+  localparam int LOCK_TAG_LATENCY = 4;
   localparam int CFG_LEAD = 2;
   localparam int KES_ENGINES = (KES_LATENCY - 1 + PAIR_WORDS) / PAIR_WORDS;
   localparam int DELAY_DEPTH = 64;
