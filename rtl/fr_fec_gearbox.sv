@@ -60,7 +60,11 @@ module fr_fec_gearbox
   // --------------------------------------------------------------------------
   // An end of alignment wins over a word of the same clock. A first word
   // while gathering starts the framing again, like an end followed by a start.
+  // The shifter and the held bits see only the first flag and the valid bit,
+  // because the end of alignment arrives late and its fill of 0 masks what
+  // they take.
   logic        gathering;
+  logic        first_word;
   logic        accept;
   logic        restart;
   logic        pair_open;
@@ -71,20 +75,21 @@ module fr_fec_gearbox
   pair_count_t pair_count;
   pair_count_t pair_now;
 
-  assign accept    = in.valid && (gathering || in.first) && !end_alignment;
-  assign restart   = accept && in.first;
-  assign pair_open = index != '0;
+  assign first_word = in.valid && in.first;
+  assign accept     = in.valid && (gathering || in.first) && !end_alignment;
+  assign restart    = accept && in.first;
+  assign pair_open  = index != '0;
 
-  assign fill_now  = restart ? '0 : fill;
-  assign index_now = restart ? '0 : index;
-  assign pair_now  = restart ? '0 : pair_count;
+  assign fill_now   = first_word ? '0 : fill;
+  assign index_now  = first_word ? '0 : index;
+  assign pair_now   = first_word ? '0 : pair_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gathering <= 1'b0;
     end else if (end_alignment) begin
       gathering <= 1'b0;
-    end else if (in.valid && in.first) begin
+    end else if (first_word) begin
       gathering <= 1'b1;
     end
   end
@@ -140,7 +145,7 @@ module fr_fec_gearbox
   end
 
   always_ff @(posedge clk) begin
-    if (accept) held <= held_next;
+    if (in.valid) held <= held_next;
   end
 
   // --------------------------------------------------------------------------
@@ -192,7 +197,7 @@ module fr_fec_gearbox
   logic          [WORD_INDEX_W-1:0] word_index;
 
   always_ff @(posedge clk) begin
-    if (emit) begin
+    if (in.valid && slice_ready) begin
       for (int unit = 0; unit < UNITS; unit++) begin
         word_data[unit] <= merged[unit%LANES][(unit/LANES)*UNIT_BITS+:UNIT_BITS];
       end
