@@ -288,6 +288,7 @@ ruleset valid0 : boolean; valid1 : boolean; bad0 : boolean; bad1 : boolean;
       held_only := fetch & prime;
       for p : lane_t do
         if fetch then
+          assert fill[p] > 0 "read of an empty FIFO";
           assert !isundefined(memory[p][read_at[p]]) "read of a word never written";
           fetched[p].valid := true;
           fetched[p].position := memory[p][read_at[p]];

@@ -71,7 +71,7 @@ plant release_lost align_messages.m \
 # ----------------------------------------------------------------------------
 plant read_one_lane align_pipeline.m \
   's/if fill\[p\] = 0 then/if fill[0] = 0 then/' \
-  'read of a word never written\|window words not consecutive\|lanes not aligned'
+  'read of an empty FIFO'
 plant pipeline_no_count align_pipeline.m \
   's/if seen\[p\] \| tags\[p\].count != first then/if seen[p] then/' \
   'aligned on different markers'
@@ -84,14 +84,14 @@ plant shallow_fifo align_pipeline.m \
 plant prime_kept align_pipeline.m \
   's/if fetch then\n        prime := false;\n      end;//' \
   'reads stall with every lane valid'
-plant pointer_late align_pipeline.m \
-  's/read_at\[p\] := taken\[p\].address;/read_at[p] := (taken[p].address + 1) % DEPTH;/' \
+plant tag_after_marker align_pipeline.m \
+  's/lock\[p\].tag.address := lock\[p\].address;/lock[p].tag.address := (lock[p].address + 1) % DEPTH;/' \
   'first aligned word not a marker'
 plant window_open align_pipeline.m \
   's/if !success & timer = SKEW then\n          failed := true;\n        end;//' \
   'skew window overrun'
-plant never_released align_pipeline.m \
-  's/if states\[p\] != LOCKED then\n          released\[p\] := true;/if states[p] != LOCKED then\n          released[p] := false;/' \
+plant equal_counts_refused align_pipeline.m \
+  's/tags\[p\].count != first then/tags[p].count = first then/; s/^cover .*\n//mg' \
   'alignment is found again'
 
 exit $failed
