@@ -63,7 +63,9 @@ module fr_fec_deskew_shift
   // Coarse shift
   // --------------------------------------------------------------------------
   // Bits o to o + WIDTH - 1 of the held word followed by the word read. The
-  // upper offset bits shift here, the lower ones in the next stage.
+  // upper offset bits shift here, the lower ones in the next stage. The
+  // coarse register loads at every edge, which keeps the read valid off its
+  // enable, and only coarse_valid marks its content.
   logic                                           coarse_valid;
   logic                                           coarse_first;
   logic [LANES-1:0][      WIDTH-1:0]              held;
@@ -86,9 +88,7 @@ module fr_fec_deskew_shift
       if (read_valid) begin
         held[p] <= read_data[p];
       end
-      if (read_valid && !read_primes) begin
-        coarse[p] <= coarse_level[p][COARSE_W][COARSE_BITS-1:0];
-      end
+      coarse[p] <= coarse_level[p][COARSE_W][COARSE_BITS-1:0];
     end
   end
 
