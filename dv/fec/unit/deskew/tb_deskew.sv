@@ -1,0 +1,544 @@
+// ============================================================================
+// tb_deskew.sv
+// Directed tests of the deskew with modelled marker locks
+// ============================================================================
+
+module tb_deskew;
+  import fr_fec_pkg::*;
+
+  localparam int PERIOD = 200;  // marker period in lane words
+  localparam int TAG_LATENCY = 3;  // clocks from the word after a marker to its tag
+  localparam int WINDOW_BITS = 2 * LANE_BITS;
+
+  typedef logic [LANE_BITS-1:0] word_t;
+
+  logic                                        clk = 1'b0;
+  logic                                        rst_n = 1'b0;
+  fr_fec_cfg_t                                 cfg = CFG_RESET;
+  logic                                        restart = 1'b0;
+  logic                [LANES-1:0]             lane_valid = '0;
+  lane_words_t                                 lane_data = '0;
+  fr_fec_tag_t                                 tag               [LANES];
+  fr_fec_lock_status_t                         lock_status       [LANES];
+  logic                                        pair_valid = 1'b0;
+  logic                                        pair_bad = 1'b0;
+  logic                                        search;
+  logic                                        aligned;
+  fr_fec_aligned_t                             out;
+  logic                                        end_alignment;
+  logic                [LANES-1:0][SKEW_W-1:0] skew;
+  logic                                        align_loss;
+  logic                                        skew_error;
+  logic                                        overflow;
+
+  always #1 clk = ~clk;
+
+  fr_fec_deskew u_deskew (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg                     (cfg),
+      .restart                 (restart),
+      .lane_valid              (lane_valid),
+      .lane_data               (lane_data),
+      .tag                     (tag),
+      .lock_status             (lock_status),
+      .pair_uncorrectable_valid(pair_valid),
+      .pair_uncorrectable      (pair_bad),
+      .search                  (search),
+      .aligned                 (aligned),
+      .out                     (out),
+      .end_alignment           (end_alignment),
+      .skew                    (skew),
+      .align_loss              (align_loss),
+      .skew_error              (skew_error),
+      .overflow                (overflow)
+  );
+
+  // --------------------------------------------------------------------------
+  // Lane streams
+  // --------------------------------------------------------------------------
+  // Aligned word j of logical lane l is a hash of both. Physical lane p carries
+  // its logical lane delayed by delay[p] words and offset[p] bits, so the word
+  // after a marker word closes its window.
+  function automatic logic [31:0] mix(input int lane, input int index, input int part);
+    logic [31:0] x;
+    x = 32'(lane) * 32'h9e37_79b9 ^ 32'(index) * 32'h85eb_ca6b ^ 32'(part) * 32'hc2b2_ae35;
+    x ^= x >> 15;
+    x *= 32'h2c1b_3c6d;
+    x ^= x >> 12;
+    x *= 32'h297a_2d39;
+    x ^= x >> 15;
+    return x;
+  endfunction
+
+  function automatic word_t aligned_word(input int lane, input int index);
+    word_t word;
+    for (int part = 0; part < LANE_BITS / 32; part++) word[32*part+:32] = mix(lane, index, part);
+    return word;
+  endfunction
+
+  int delay[LANES];
+  int offset[LANES];
+  int logical[LANES];
+  int count_bias[LANES];
+  int lock_after[LANES];
+  int words[LANES];
+
+  function automatic word_t lane_word(input int p, input int n);
+    logic [WINDOW_BITS-1:0] both;
+    int j;
+    j = n - delay[p];
+    both = {aligned_word(logical[p], j), aligned_word(logical[p], j - 1)} << offset[p];
+    return both[WINDOW_BITS-1:LANE_BITS];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Marker locks
+  // --------------------------------------------------------------------------
+  // A lock checks a marker when it takes the word after it. It confirms at
+  // the first check after lock_after[p] markers, locks at the next and tags
+  // every later one. A search command returns it to search, and tags already
+  // on their way still arrive.
+  fr_fec_lock_state_e state         [LANES];
+  int                 markers_seen  [LANES];
+  fr_fec_tag_t        tag_line      [LANES] [TAG_LATENCY];
+  int                 tag_index_line[LANES] [TAG_LATENCY];
+  int                 last_tag_index[LANES];
+  longint             last_tag_clock[LANES];
+  longint             clock_count;
+  bit                 force_unlock  [LANES];
+
+  always_comb begin
+    for (int p = 0; p < LANES; p++) begin
+      tag[p] = tag_line[p][TAG_LATENCY-1];
+      lock_status[p].state = state[p];
+      lock_status[p].lane_number = state[p] == LOCK_SEARCH ? '0 : LANE_NUMBER_W'(logical[p]);
+      lock_status[p].mismatch = 1'b0;
+      lock_status[p].lock_loss = 1'b0;
+      lock_status[p].slip = 1'b0;
+    end
+  end
+
+  task automatic reset_locks();
+    for (int p = 0; p < LANES; p++) begin
+      state[p] = LOCK_SEARCH;
+      markers_seen[p] = 0;
+      words[p] = 0;
+      last_tag_index[p] = -1;
+      last_tag_clock[p] = -1;
+      force_unlock[p] = 1'b0;
+      for (int stage = 0; stage < TAG_LATENCY; stage++) begin
+        tag_line[p][stage] = '0;
+        tag_index_line[p][stage] = -1;
+      end
+    end
+  endtask
+
+  // One edge of the locks, from the lane words accepted at it
+  task automatic step_locks(input logic [LANES-1:0] valid);
+    for (int p = 0; p < LANES; p++) begin
+      fr_fec_tag_t next_tag;
+      int j;
+      int next_index;
+      next_tag = '0;
+      next_index = -1;
+      j = words[p] - delay[p];
+      if (valid[p] && j >= 1 && (j - 1) % PERIOD == 0) begin
+        markers_seen[p]++;
+        case (state[p])
+          LOCK_SEARCH:  if (markers_seen[p] > lock_after[p]) state[p] = LOCK_CONFIRM;
+          LOCK_CONFIRM: state[p] = LOCK_LOCKED;
+          default: begin
+            next_tag.valid = 1'b1;
+            next_tag.address = FIFO_ADDR_W'(words[p] - 1);
+            next_tag.offset = OFFSET_W'(offset[p]);
+            next_tag.count = MARKER_COUNT_W'((j - 1) / PERIOD + count_bias[p]);
+            next_index = j - 1;
+          end
+        endcase
+      end
+      if (search || force_unlock[p]) begin
+        state[p] = LOCK_SEARCH;
+        markers_seen[p] = lock_after[p];
+        force_unlock[p] = 1'b0;
+      end
+      if (valid[p]) words[p]++;
+
+      if (tag_line[p][TAG_LATENCY-1].valid) begin
+        last_tag_index[p] = tag_index_line[p][TAG_LATENCY-1];
+        last_tag_clock[p] = clock_count;
+      end
+      for (int stage = TAG_LATENCY - 1; stage > 0; stage--) begin
+        tag_line[p][stage] = tag_line[p][stage-1];
+        tag_index_line[p][stage] = tag_index_line[p][stage-1];
+      end
+      tag_line[p][0] = next_tag;
+      tag_index_line[p][0] = next_index;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Output check
+  // --------------------------------------------------------------------------
+  int errors;
+  int alignments;
+  int skew_errors;
+  int losses;
+  int overflows;
+  int ends;
+  int searches;
+  int out_words;
+  int next_index;
+  bit expect_words;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR %0t: %s", $time, message);
+  endtask
+
+  task automatic check_outputs();
+    if (skew_error) skew_errors++;
+    if (align_loss) losses++;
+    if (overflow) overflows++;
+    if (end_alignment) ends++;
+    if (search) searches++;
+    if (end_alignment && out.valid) fail("word presented with the end of alignment");
+    if (!out.valid) return;
+    if (!expect_words) begin
+      fail("aligned word in a test that expects none");
+      return;
+    end
+
+    if (out.first) begin
+      longint earliest;
+      alignments++;
+      next_index = last_tag_index[0];
+      earliest   = last_tag_clock[0];
+      for (int p = 0; p < LANES; p++) begin
+        if (last_tag_index[p] != next_index)
+          fail($sformatf("lane %0d tagged marker %0d, lane 0 %0d", p, last_tag_index[p], next_index
+               ));
+        if (last_tag_clock[p] < earliest) earliest = last_tag_clock[p];
+      end
+      for (int p = 0; p < LANES; p++) begin
+        if (int'(skew[p]) != int'(last_tag_clock[p] - earliest)) begin
+          fail($sformatf("lane %0d skew %0d, expected %0d", p, skew[p], last_tag_clock[p] - earliest
+               ));
+        end
+      end
+    end else if (next_index < 0) begin
+      fail("aligned word ahead of a first word");
+      return;
+    end
+
+    for (int l = 0; l < LANES; l++) begin
+      if (out.data[l] !== aligned_word(l, next_index)) begin
+        fail($sformatf("logical lane %0d word %0d wrong", l, next_index));
+      end
+    end
+    next_index++;
+    out_words++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Drive
+  // --------------------------------------------------------------------------
+  logic [LANES-1:0] hold = '0;  // lanes held invalid
+  int               gap_percent = 0;
+  int               lane_gap_percent = 0;
+  int               drift_limit = 6;
+
+  task automatic tick();
+    logic [LANES-1:0] valid;
+    logic             common_gap;
+    int               fewest;
+    common_gap = gap_percent > 0 && $urandom_range(0, 99) < gap_percent;
+    fewest = words[0];
+    for (int p = 1; p < LANES; p++) if (words[p] < fewest) fewest = words[p];
+    for (int p = 0; p < LANES; p++) begin
+      valid[p] = rst_n && !common_gap && !hold[p];
+
+      // Gaps of one lane alone, within drift_limit words of the others
+      if (lane_gap_percent > 0 && $urandom_range(0, 99) < lane_gap_percent) valid[p] = 1'b0;
+      if (lane_gap_percent > 0 && words[p] - fewest >= drift_limit) valid[p] = 1'b0;
+      lane_data[p] = valid[p] ? lane_word(p, words[p]) : word_t'({8{$urandom}});
+    end
+    lane_valid = valid;
+    @(posedge clk);
+    #0.1;
+    clock_count++;
+    if (rst_n) begin
+      check_outputs();
+      step_locks(valid);
+    end
+  endtask
+
+  task automatic run(input int clocks);
+    repeat (clocks) tick();
+  endtask
+
+  task automatic start_test(input int skews[LANES], input int lock_order[LANES]);
+    int order[LANES];
+    rst_n = 1'b0;
+    restart = 1'b0;
+    hold = '0;
+    gap_percent = 0;
+    lane_gap_percent = 0;
+    cfg = CFG_RESET;
+    for (int p = 0; p < LANES; p++) order[p] = p;
+    order.shuffle();
+    for (int p = 0; p < LANES; p++) begin
+      delay[p] = skews[p];
+      offset[p] = $urandom_range(0, LANE_BITS - 1);
+      logical[p] = order[p];
+      count_bias[p] = 0;
+      lock_after[p] = lock_order[p];
+    end
+    reset_locks();
+    errors = 0;
+    alignments = 0;
+    skew_errors = 0;
+    losses = 0;
+    overflows = 0;
+    ends = 0;
+    searches = 0;
+    out_words = 0;
+    next_index = -1;
+    expect_words = 1'b1;
+    clock_count = 0;
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+  endtask
+
+  // Runs until the first aligned word, or fails after the given clocks
+  task automatic wait_aligned(input int clocks);
+    int previous;
+    previous = alignments;
+    for (int clock = 0; clock < clocks && alignments == previous; clock++) tick();
+    if (alignments == previous) fail("no alignment");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  int passed;
+  int failed;
+
+  task automatic finish_test(input string name);
+    if (errors == 0) begin
+      passed++;
+      $display("  %-32s pass: %0d alignments, %0d words, %0d skew errors, %0d losses", name,
+               alignments, out_words, skew_errors, losses);
+    end else begin
+      failed++;
+      $display("  %-32s FAIL: %0d errors", name, errors);
+    end
+  endtask
+
+  function automatic void spread(input int largest, output int skews[LANES]);
+    for (int p = 0; p < LANES; p++) skews[p] = (largest * p) / (LANES > 1 ? LANES - 1 : 1);
+    skews.shuffle();
+  endfunction
+
+  int in_order[LANES] = '{default: 0};
+
+  task automatic test_skews();
+    int skews[LANES];
+    int total_errors;
+    total_errors = 0;
+    for (int largest = 0; largest <= SKEW_WORDS; largest++) begin
+      spread(largest, skews);
+      start_test(skews, in_order);
+      wait_aligned(4 * PERIOD);
+      run(2 * PERIOD);
+      if (skew_errors != 0) fail($sformatf("%0d skew errors at skew %0d", skew_errors, largest));
+      if (out_words < 2 * PERIOD - 8) fail($sformatf("%0d words at skew %0d", out_words, largest));
+      total_errors += errors;
+    end
+    errors = total_errors;
+    finish_test("skews 0 to SKEW_WORDS");
+  endtask
+
+  task automatic test_skew_beyond();
+    int skews[LANES];
+    spread(SKEW_WORDS + 1, skews);
+    start_test(skews, in_order);
+    expect_words = 1'b0;
+    run(8 * PERIOD);
+    if (aligned) fail("aligned beyond SKEW_WORDS");
+    if (skew_errors < 4) fail($sformatf("only %0d skew errors", skew_errors));
+    finish_test("skew of SKEW_WORDS + 1");
+  endtask
+
+  task automatic test_period_behind();
+    int skews[LANES];
+    skews = '{default: 0};
+    start_test(skews, in_order);
+    count_bias[LANES-1] = 1;
+    expect_words = 1'b0;
+    run(8 * PERIOD);
+    if (aligned) fail("aligned on unequal counts");
+    if (skew_errors < 4) fail($sformatf("only %0d skew errors", skew_errors));
+    finish_test("count mismatch");
+  endtask
+
+  // The last lane to lock leads the others, so its next tag is a period
+  // after theirs and the first attempt closes with a skew error
+  task automatic test_late_leader();
+    int skews[LANES];
+    int order[LANES];
+    for (int p = 0; p < LANES; p++) begin
+      skews[p] = p == 0 ? 0 : 40;
+      order[p] = p == 0 ? 1 : 0;
+    end
+    start_test(skews, order);
+    wait_aligned(6 * PERIOD);
+    if (LANES > 1 && skew_errors != 1) fail($sformatf("%0d skew errors, expected 1", skew_errors));
+    run(PERIOD);
+    finish_test("leading lane locks last");
+  endtask
+
+  task automatic test_unlock();
+    int skews[LANES];
+    spread(30, skews);
+    start_test(skews, in_order);
+    wait_aligned(4 * PERIOD);
+    run(50);
+    force_unlock[LANES-1] = 1'b1;
+    run(4);
+    if (ends != 1 || losses != 1 || searches != 1) begin
+      fail($sformatf("%0d ends, %0d losses, %0d searches after an unlock", ends, losses, searches));
+    end
+    next_index = -1;
+    wait_aligned(6 * PERIOD);
+    run(PERIOD);
+    if (losses != 1) fail($sformatf("%0d alignment losses", losses));
+    finish_test("unlock and realignment");
+  endtask
+
+  task automatic test_overflow();
+    int skews [LANES];
+    int clock;
+    spread(10, skews);
+    start_test(skews, in_order);
+    wait_aligned(4 * PERIOD);
+    run(20);
+    hold[0] = 1'b1;
+    for (clock = 0; clock < FIFO_DEPTH + 40 && overflows == 0; clock++) tick();
+    hold[0] = 1'b0;
+    if (overflows != 1) fail("no overflow");
+
+    // The other lanes wait as long, so lane 0 comes back within the skew
+    for (int p = 1; p < LANES; p++) hold[p] = 1'b1;
+    run(clock);
+    hold = '0;
+    if (clock < FIFO_DEPTH - 40) fail($sformatf("overflow after %0d clocks", clock));
+    run(4);
+    if (ends != 1 || losses != 1) fail($sformatf("%0d ends, %0d losses", ends, losses));
+    next_index = -1;
+    wait_aligned(6 * PERIOD);
+    run(PERIOD);
+    finish_test("overflow and realignment");
+  endtask
+
+  task automatic test_restart();
+    int skews[LANES];
+    spread(60, skews);
+    start_test(skews, in_order);
+    gap_percent = 5;
+    wait_aligned(5 * PERIOD);
+    run(70);
+    restart = 1'b1;
+    tick();
+    restart = 1'b0;
+    run(4);
+    if (ends != 1 || losses != 0 || searches != 1) begin
+      fail($sformatf("%0d ends, %0d losses, %0d searches after restart", ends, losses, searches));
+    end
+    next_index = -1;
+    wait_aligned(7 * PERIOD);
+    run(PERIOD);
+    finish_test("restart and realignment");
+  endtask
+
+  task automatic test_lane_gaps();
+    int skews[LANES];
+    spread(SKEW_WORDS - 2 * drift_limit, skews);
+    start_test(skews, in_order);
+    lane_gap_percent = 4;
+    wait_aligned(5 * PERIOD);
+    run(3 * PERIOD);
+    if (skew_errors != 0 || losses != 0 || overflows != 0) begin
+      fail($sformatf(
+           "%0d skew errors, %0d losses, %0d overflows with lane gaps",
+           skew_errors,
+           losses,
+           overflows
+           ));
+    end
+    if (out_words < 2 * PERIOD) fail($sformatf("only %0d words with lane gaps", out_words));
+    finish_test("gaps on each lane");
+  endtask
+
+  task automatic send_pairs(input int count, input logic bad);
+    repeat (count) begin
+      pair_valid = 1'b1;
+      pair_bad   = bad;
+      tick();
+      pair_valid = 1'b0;
+      pair_bad   = 1'b0;
+      run(7);
+    end
+  endtask
+
+  task automatic test_uncorrectable_run();
+    int skews[LANES];
+    spread(20, skews);
+    start_test(skews, in_order);
+    cfg.uncorrectable_run = 8'd3;
+    wait_aligned(4 * PERIOD);
+    send_pairs(2, 1'b1);
+    send_pairs(1, 1'b0);
+    send_pairs(2, 1'b1);
+    if (ends != 0) fail("run ended ahead of its third pair");
+    send_pairs(1, 1'b1);
+    if (ends != 1 || losses != 1)
+      fail($sformatf("%0d ends, %0d losses at a run of 3", ends, losses));
+    next_index = -1;
+    cfg.uncorrectable_run = 8'd0;
+    wait_aligned(6 * PERIOD);
+    send_pairs(12, 1'b1);
+    if (ends != 1) fail("run ended with the check off");
+    finish_test("uncorrectable run");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    reset_locks();
+    passed = 0;
+    failed = 0;
+
+    test_skews();
+    test_lane_gaps();
+    test_skew_beyond();
+    test_period_behind();
+    test_late_leader();
+    test_unlock();
+    test_overflow();
+    test_restart();
+    test_uncorrectable_run();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) begin
+      $display("PASS tb_deskew");
+      $finish;
+    end else begin
+      $display("FAIL tb_deskew");
+      $fatal(1);
+    end
+  end
+
+endmodule
