@@ -235,17 +235,22 @@ from reset.
 5.2 Alignment controller
 ------------------------
 
-The controller waits until every lane is locked and the lane numbers of the
-lanes are distinct, which makes them complete. It then takes the next tag as
-the first of an attempt, and the tag's clock as the attempt's start. Tags
-accepted in the same clock are taken together. The attempt succeeds when
-every lane has delivered one tag with the first tag's count within
-``SKEW_WORDS`` clocks of the start. It fails with one skew error when a tag of
-another count arrives, when a lane delivers a second tag, or when
-``SKEW_WORDS`` clocks pass without a tag of every lane. After a failure the
+The controller waits until every lane is locked, the lane numbers of the
+lanes are distinct, which makes them complete, and every lane has been
+released. A lane is released once its lock has shown a state other than locked
+at an edge after the last search command to it, and after reset. Until then
+its state and tags can still be the ones from before the command. The
+controller then takes the next tag as the first of an attempt, and the tag's
+clock as clock 0 of the attempt. Tags accepted in the same clock are taken
+together. The attempt succeeds when every lane has delivered one tag with the
+first tag's count by clock ``SKEW_WORDS``. It fails with one skew error when a
+tag of another count arrives, when a lane delivers a second tag, or when clock
+``SKEW_WORDS`` passes without a tag of every lane. After a failure the
 controller takes the next tag that arrives in a later clock as a new first
-tag. A lane's skew is the number of clocks between the start and its own tag,
-shown in ``LANE_STATUS.SKEW``.
+tag. An attempt is dropped without a skew error when a lane leaves locked or
+at ``CTRL.RESTART``. A lane's skew is the number of clocks between clock 0 and
+its own tag, and ``LANE_STATUS.SKEW`` shows the skews of the last attempt that
+succeeded.
 
 When an attempt succeeds the block is *aligned*. The read pointer of every
 lane is set to its tag's address and reading starts. A read takes one word
@@ -253,7 +258,15 @@ from every lane in the same clock whenever every FIFO holds the word at its
 read pointer and the word after it. The aligned word of physical lane ``p``
 is bits ``o_p`` to ``o_p + 255`` of the two words, where ``o_p`` is the bit
 offset of its tag, and it becomes the word of logical lane ``l_p``. The first
-aligned word of every lane therefore begins with its marker.
+aligned word of every lane therefore begins with its marker. Tags that arrive
+while the block is aligned are not checked, because a locked lane tags only
+markers that are exactly ``P`` bits apart with consecutive counts.
+
+A lock must present each tag at most ``FIFO_DEPTH - SKEW_WORDS - 2`` (30)
+clocks after it accepts the word that completes the marker's window, and the
+lock's state must follow a search command within the same time. At the edge of
+the last tag, each FIFO then holds fewer than ``FIFO_DEPTH`` words from its
+tag's address, so its occupancy is known from the address alone.
 
 5.3 Gearbox and pair framing
 ----------------------------
@@ -277,6 +290,81 @@ word and the pair being gathered at the gearbox are discarded, pairs whose last
 decoder word has left the gearbox are decoded and presented in full, and no
 further word enters the decoder until alignment is found again. The lane FIFOs
 keep being written.
+
+A lane word written into a FIFO that holds ``FIFO_DEPTH`` words from its read
+pointer is an overflow. The read pointer is the address of the next word to be
+read from the FIFO, so the word held for the window is not counted. Only the outcomes
+of pairs that arrive while the block is aligned count toward the uncorrectable
+run, and the run restarts from 0 at every alignment. Pairs that drain after an
+end cannot reach a new alignment, because the first tag after a search command
+comes more than a marker period later.
+
+The end is decided at one edge from the inputs of that edge. From the next
+edge the gearbox sees the end of alignment and every lock sees the search
+command, and no aligned word is presented until the first word of the next
+alignment. Every aligned word presented before it belongs to the alignment
+that ended. A search command returns a lock to search from any state without
+counting a lock loss.
+
+5.5 Protocol model results
+--------------------------
+
+The alignment protocol was checked in two Murphi models at two lanes before
+the deskew was written. The message model holds the three lock states, the
+lock's state reports and tags on separate channels, the search command, the
+controller, restarts and the other ends of alignment. A message that a state
+does not expect is an error. The pipeline model follows the deskew edge by
+edge with its FIFO tables, read pointers, occupancy counts and shift stages,
+and the lane data as stream positions. The models check that alignment uses
+one tag of one marker instance from every lane within the skew window, that
+the aligned words follow the stream with none lost or repeated, that no write
+overtakes a read pointer, that reads never stall while every lane delivers,
+and that alignment can always be found again. Their sizes and results are
+listed in the following table.
+
+.. list-table:: Protocol models
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Run time
+   * - Messages
+     - Counts modulo 4, ``CONFIRM`` 1, ``LOSS`` 2, two messages in flight a
+       channel
+     - 1,105,408
+     - 10 s on two threads
+   * - Pipeline
+     - FIFO of 4 words, ``SKEW_WORDS`` 1, period of 3 words, counts modulo 2,
+       lanes up to 3 words apart
+     - 412,408
+     - 124 s on two threads
+
+The models found the following, and each point is a rule of sections 5.2 and
+5.4.
+
+- A tag that waits longer than a marker period less the skew can meet a tag
+  of a marker a whole count cycle away with the same count. The tag latency
+  limit of section 5.2 excludes it.
+- Without the release rule, the controller takes a lock's state and tags from
+  before a search command as new and opens an attempt on a stale tag.
+- With a FIFO of ``SKEW_WORDS + 2`` words and tags one clock late, the
+  leading lane holds a whole FIFO from its tag when the last tag arrives, its
+  occupancy reads 0 and the lanes are read one word apart. A FIFO needs at
+  least ``SKEW_WORDS`` words more than the tag latency plus 2, which gives the
+  limit of section 5.2.
+- Lanes that stay within ``SKEW_WORDS`` words of each other never overflow a
+  FIFO of ``SKEW_WORDS + 3`` words. An overflow needs valid gaps that move
+  one lane further from the others.
+- When the last lane to lock leads the others, its first tag comes a period
+  after the tags that opened the first attempt, and one skew error is counted
+  on a link without faults. The next marker aligns.
+
+The message model leaves out time, the data, the bit offsets and false sync
+matches in search, and treats the skew window as closing before the next
+marker. The pipeline model leaves out the bit offsets and the shift, finds
+markers at will and takes ``CONFIRM`` and ``LOSS`` as 1. The shift and the
+window are covered by the formal proof of the deskew.
 
 6 Decoding
 ==========
@@ -527,7 +615,18 @@ The behaviour in each case of the following table follows from sections 5 to
      - A skew error is counted for every attempt and alignment is not
        declared, because the counts of a marker period apart differ
    * - Valid gaps on a lane
-     - Absorbed by the FIFOs
+     - Absorbed by the FIFOs while no FIFO holds ``FIFO_DEPTH`` words from its
+       read pointer
+   * - Valid gaps on one lane until another lane's FIFO is full
+     - A FIFO overflows, one alignment loss is counted and alignment ends
+       (section 5.4)
+   * - The last lane to lock leads the others
+     - One skew error is counted, and the next marker aligns (section 5.5)
+   * - A lane leaves locked, or ``RESTART``, during an attempt
+     - The attempt is dropped without a skew error
+   * - ``ALIGN.UNCORRECTABLE_RUN`` pairs in a row uncorrectable while aligned
+     - One alignment loss is counted and alignment ends, and a pair with a
+       correctable codeword restarts the run
    * - A lane that gains or loses bits
      - Its next marker shows a slip, the lane returns to search and alignment
        ends at once (section 5.4)
