@@ -7,7 +7,7 @@ module tb_deskew;
   import fr_fec_pkg::*;
 
   localparam int PERIOD = 200;  // marker period in lane words
-  localparam int TAG_LATENCY = 3;  // clocks from the word after a marker to its tag
+  localparam int MAX_LATENCY = 32;  // longest tag latency and status lag
   localparam int WINDOW_BITS = 2 * LANE_BITS;
 
   typedef logic [LANE_BITS-1:0] word_t;
@@ -99,20 +99,25 @@ module tb_deskew;
   // the first check after lock_after[p] markers, locks at the next and tags
   // every later one. A search command returns it to search, and tags already
   // on their way still arrive.
-  fr_fec_lock_state_e state         [LANES];
-  int                 markers_seen  [LANES];
-  fr_fec_tag_t        tag_line      [LANES] [TAG_LATENCY];
-  int                 tag_index_line[LANES] [TAG_LATENCY];
-  int                 last_tag_index[LANES];
-  longint             last_tag_clock[LANES];
-  longint             clock_count;
-  bit                 force_unlock  [LANES];
+  fr_fec_lock_state_e state[LANES];
+  int markers_seen[LANES];
+  fr_fec_tag_t tag_line[LANES][MAX_LATENCY];
+  int tag_index_line[LANES][MAX_LATENCY];
+  fr_fec_lock_state_e state_line[LANES][MAX_LATENCY];
+  int tag_latency;  // clocks from the word after a marker to its tag
+  int status_lag;  // clocks from a lock's state to its report
+  int last_tag_index[LANES];
+  longint last_tag_clock[LANES];
+  longint clock_count;
+  bit force_unlock[LANES];
 
   always_comb begin
     for (int p = 0; p < LANES; p++) begin
-      tag[p] = tag_line[p][TAG_LATENCY-1];
-      lock_status[p].state = state[p];
-      lock_status[p].lane_number = state[p] == LOCK_SEARCH ? '0 : LANE_NUMBER_W'(logical[p]);
+      fr_fec_lock_state_e shown;
+      shown = status_lag == 0 ? state[p] : state_line[p][status_lag-1];
+      tag[p] = tag_line[p][tag_latency-1];
+      lock_status[p].state = shown;
+      lock_status[p].lane_number = shown == LOCK_SEARCH ? '0 : LANE_NUMBER_W'(logical[p]);
       lock_status[p].mismatch = 1'b0;
       lock_status[p].lock_loss = 1'b0;
       lock_status[p].slip = 1'b0;
@@ -127,7 +132,8 @@ module tb_deskew;
       last_tag_index[p] = -1;
       last_tag_clock[p] = -1;
       force_unlock[p] = 1'b0;
-      for (int stage = 0; stage < TAG_LATENCY; stage++) begin
+      for (int stage = 0; stage < MAX_LATENCY; stage++) begin
+        state_line[p][stage] = LOCK_SEARCH;
         tag_line[p][stage] = '0;
         tag_index_line[p][stage] = -1;
       end
@@ -164,15 +170,17 @@ module tb_deskew;
       end
       if (valid[p]) words[p]++;
 
-      if (tag_line[p][TAG_LATENCY-1].valid) begin
-        last_tag_index[p] = tag_index_line[p][TAG_LATENCY-1];
+      if (tag_line[p][tag_latency-1].valid) begin
+        last_tag_index[p] = tag_index_line[p][tag_latency-1];
         last_tag_clock[p] = clock_count;
       end
-      for (int stage = TAG_LATENCY - 1; stage > 0; stage--) begin
+      for (int stage = MAX_LATENCY - 1; stage > 0; stage--) begin
+        state_line[p][stage] = state_line[p][stage-1];
         tag_line[p][stage] = tag_line[p][stage-1];
         tag_index_line[p][stage] = tag_index_line[p][stage-1];
       end
       tag_line[p][0] = next_tag;
+      state_line[p][0] = state[p];
       tag_index_line[p][0] = next_index;
     end
   endtask
@@ -284,6 +292,8 @@ module tb_deskew;
     hold = '0;
     gap_percent = 0;
     lane_gap_percent = 0;
+    tag_latency = 3;
+    status_lag = 0;
     cfg = CFG_RESET;
     for (int p = 0; p < LANES; p++) order[p] = p;
     order.shuffle();
@@ -481,6 +491,41 @@ module tb_deskew;
     finish_test("gaps on each lane");
   endtask
 
+  task automatic test_latency_limit();
+    int skews[LANES];
+    spread(SKEW_WORDS, skews);
+    start_test(skews, in_order);
+    tag_latency = FIFO_DEPTH - SKEW_WORDS - 2;
+    wait_aligned(4 * PERIOD);
+    run(2 * PERIOD);
+    if (skew_errors != 0) fail($sformatf("%0d skew errors", skew_errors));
+    if (out_words < 2 * PERIOD - 8) fail($sformatf("only %0d words", out_words));
+    finish_test("tags at the latency limit");
+  endtask
+
+  // RESTART lands while every lane has a tag on its way and the locks report
+  // their state late, so the tags arrive while the lanes still show locked
+  task automatic test_stale_tags();
+    int skews[LANES];
+    skews = '{default: 0};
+    start_test(skews, in_order);
+    status_lag = 6;
+    wait_aligned(4 * PERIOD);
+    while (!tag_line[0][0].valid) tick();
+    restart = 1'b1;
+    tick();
+    restart = 1'b0;
+    next_index = -1;
+    run(PERIOD / 2);
+    if (alignments != 1) fail("aligned on tags from before RESTART");
+    wait_aligned(4 * PERIOD);
+    run(PERIOD);
+    if (losses != 0 || skew_errors != 0) begin
+      fail($sformatf("%0d losses, %0d skew errors after RESTART", losses, skew_errors));
+    end
+    finish_test("stale tags after restart");
+  endtask
+
   task automatic send_pairs(input int count, input logic bad);
     repeat (count) begin
       pair_valid = 1'b1;
@@ -517,6 +562,8 @@ module tb_deskew;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    tag_latency = 3;
+    status_lag  = 0;
     reset_locks();
     passed = 0;
     failed = 0;
@@ -529,6 +576,8 @@ module tb_deskew;
     test_unlock();
     test_overflow();
     test_restart();
+    test_latency_limit();
+    test_stale_tags();
     test_uncorrectable_run();
 
     $display("%0d passed, %0d failed", passed, failed);
