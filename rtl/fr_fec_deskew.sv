@@ -84,7 +84,7 @@ module fr_fec_deskew
       .overflow          (overflow)
   );
 
-  // The lock's events are counted by the registers
+  // Unused settings and lock events
   assign unused_cfg = ^{cfg.correct, cfg.indicate, cfg.am_period, cfg.tolerance, cfg.confirm,
                         cfg.loss};
 
