@@ -19,19 +19,55 @@ module tb_fec_decoder;
     input int count,
     input int position,
     input int fill,
-    input int units
+    input int unit_count
   );
-  import "DPI-C" function int fr_fec_tb_received(input int slot, input int codeword, input int position);
-  import "DPI-C" function int fr_fec_tb_error(input int slot, input int codeword, input int position);
-  import "DPI-C" function int fr_fec_tb_syndrome(input int slot, input int codeword, input int j);
-  import "DPI-C" function int fr_fec_tb_injected(input int slot, input int codeword);
-  import "DPI-C" function int fr_fec_tb_nonzero(input int slot, input int codeword);
-  import "DPI-C" function int fr_fec_tb_length(input int slot, input int codeword);
-  import "DPI-C" function int fr_fec_tb_degree(input int slot, input int codeword);
-  import "DPI-C" function int fr_fec_tb_correctable(input int slot, input int codeword);
-  import "DPI-C" function int fr_fec_tb_symbols(input int slot, input int codeword);
-  import "DPI-C" function void fr_fec_tb_lambda_put(input int index, input int value);
-  import "DPI-C" function int fr_fec_tb_lambda_scaled(input int slot, input int codeword);
+  import "DPI-C" function int fr_fec_tb_received(
+    input int slot,
+    input int codeword,
+    input int position
+  );
+  import "DPI-C" function int fr_fec_tb_error(
+    input int slot,
+    input int codeword,
+    input int position
+  );
+  import "DPI-C" function int fr_fec_tb_syndrome(
+    input int slot,
+    input int codeword,
+    input int j
+  );
+  import "DPI-C" function int fr_fec_tb_injected(
+    input int slot,
+    input int codeword
+  );
+  import "DPI-C" function int fr_fec_tb_nonzero(
+    input int slot,
+    input int codeword
+  );
+  import "DPI-C" function int fr_fec_tb_length(
+    input int slot,
+    input int codeword
+  );
+  import "DPI-C" function int fr_fec_tb_degree(
+    input int slot,
+    input int codeword
+  );
+  import "DPI-C" function int fr_fec_tb_correctable(
+    input int slot,
+    input int codeword
+  );
+  import "DPI-C" function int fr_fec_tb_symbols(
+    input int slot,
+    input int codeword
+  );
+  import "DPI-C" function void fr_fec_tb_lambda_put(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int fr_fec_tb_lambda_scaled(
+    input int slot,
+    input int codeword
+  );
 
   typedef enum int {
     KIND_RANDOM,
@@ -79,23 +115,23 @@ module tb_fec_decoder;
   // --------------------------------------------------------------------------
   // Units under test
   // --------------------------------------------------------------------------
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b1;
-  fr_fec_word_t       word = '0;
-  logic               discard = 1'b0;
-  logic               correct = 1'b1;
-  logic               indicate = 1'b1;
-  symbols_t           symbols                [CODEWORDS];
-  fr_fec_syndromes_t  syndromes              [CODEWORDS];
-  fr_fec_key_t        key                    [CODEWORDS];
-  fr_fec_decision_t   decision               [CODEWORDS];
-  fr_fec_errors_t     errors                 [CODEWORDS];
-  logic               fec_valid;
-  logic               fec_start;
-  logic               fec_marker;
-  logic         [1:0] fec_uncorrectable;
-  decoder_data_t      fec_data;
-  fr_fec_pair_event_t pair_event;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b1;
+  fr_fec_word_t             word = '0;
+  logic                     discard = 1'b0;
+  logic                     correct = 1'b1;
+  logic                     indicate = 1'b1;
+  symbols_t                 symbols           [CODEWORDS];
+  fr_fec_syndromes_t        syndromes         [CODEWORDS];
+  fr_fec_key_t              key               [CODEWORDS];
+  fr_fec_decision_t         decision          [CODEWORDS];
+  fr_fec_errors_t           errors            [CODEWORDS];
+  logic                     fec_valid;
+  logic                     fec_start;
+  logic                     fec_marker;
+  logic               [1:0] fec_uncorrectable;
+  decoder_data_t            fec_data;
+  fr_fec_pair_event_t       pair_event;
 
   always #5 clk = ~clk;
 
@@ -168,40 +204,40 @@ module tb_fec_decoder;
   // --------------------------------------------------------------------------
   // Expected pairs
   // --------------------------------------------------------------------------
-  gf_t received          [SLOTS][CODEWORDS][CODE_N];
-  gf_t error             [SLOTS][CODEWORDS][CODE_N];
-  gf_t syndrome          [SLOTS][CODEWORDS][PARITY];
-  int  length            [SLOTS][CODEWORDS];
-  int  degree            [SLOTS][CODEWORDS];
-  int  correctable       [SLOTS][CODEWORDS];
-  int  corrected_symbols [SLOTS][CODEWORDS];
-  int  nonzero           [SLOTS][CODEWORDS];
-  int  injected          [SLOTS][CODEWORDS];
-  int  kind_of           [SLOTS][CODEWORDS];
-  int  event_bits        [SLOTS];
-  int  event_lane_symbols[SLOTS][LANES];
-  int  pair_number       [SLOTS];
-  bit  pair_marker       [SLOTS];
-  bit  pair_correct      [SLOTS];
-  bit  pair_indicate     [SLOTS];
+  gf_t   received              [ SLOTS] [CODEWORDS] [CODE_N];
+  gf_t   error                 [ SLOTS] [CODEWORDS] [CODE_N];
+  gf_t   syndrome              [ SLOTS] [CODEWORDS] [PARITY];
+  int    length                [ SLOTS] [CODEWORDS];
+  int    degree                [ SLOTS] [CODEWORDS];
+  int    correctable           [ SLOTS] [CODEWORDS];
+  int    corrected_symbols     [ SLOTS] [CODEWORDS];
+  int    nonzero               [ SLOTS] [CODEWORDS];
+  int    injected              [ SLOTS] [CODEWORDS];
+  int    kind_of               [ SLOTS] [CODEWORDS];
+  int    event_bits            [ SLOTS];
+  int    event_lane_symbols    [ SLOTS] [    LANES];
+  int    pair_number           [ SLOTS];
+  bit    pair_marker           [ SLOTS];
+  bit    pair_correct          [ SLOTS];
+  bit    pair_indicate         [ SLOTS];
 
   // Slot, or slot * PAIR_WORDS + word, due at an edge
-  int  syndromes_due     [int];
-  int  key_due           [int];
-  int  decision_due      [int];
-  int  errors_due        [int];
-  int  output_due        [int];
-  int  event_due         [int];
+  int    syndromes_due         [int];
+  int    key_due               [int];
+  int    decision_due          [int];
+  int    errors_due            [int];
+  int    output_due            [int];
+  int    event_due             [int];
 
-  bit  correct_seen      [int];
-  bit  indicate_seen     [int];
+  bit    correct_seen          [int];
+  bit    indicate_seen         [int];
 
   string test_name;
   int    seed;
   int    pairs;
   int    edge_count = 0;
   int    failures = 0;
-  int    check_failures[CHECKS];
+  int    check_failures        [CHECKS];
   int    pairs_made = 0;
   int    pairs_discarded = 0;
   int    resets = 0;
@@ -228,9 +264,15 @@ module tb_fec_decoder;
   endfunction
 
   function automatic string label(input int slot, input int codeword);
-    return $sformatf("pair %0d %s (kind %0d, %0d injected, L %0d, degree %0d)", pair_number[slot],
-                     codeword == 0 ? "A" : "B", kind_of[slot][codeword], injected[slot][codeword],
-                     length[slot][codeword], degree[slot][codeword]);
+    return $sformatf(
+        "pair %0d %s (kind %0d, %0d injected, L %0d, degree %0d)",
+        pair_number[slot],
+        codeword == 0 ? "A" : "B",
+        kind_of[slot][codeword],
+        injected[slot][codeword],
+        length[slot][codeword],
+        degree[slot][codeword]
+    );
   endfunction
 
   // Loads the reference's view of a pair just made in its slot
@@ -243,7 +285,8 @@ module tb_fec_decoder;
         received[slot][codeword][i] = gf_t'(fr_fec_tb_received(slot, codeword, i));
         error[slot][codeword][i]    = gf_t'(fr_fec_tb_error(slot, codeword, i));
       end
-      for (int j = 0; j < PARITY; j++) syndrome[slot][codeword][j] = gf_t'(fr_fec_tb_syndrome(slot, codeword, j));
+      for (int j = 0; j < PARITY; j++)
+      syndrome[slot][codeword][j] = gf_t'(fr_fec_tb_syndrome(slot, codeword, j));
       length[slot][codeword]            = fr_fec_tb_length(slot, codeword);
       degree[slot][codeword]            = fr_fec_tb_degree(slot, codeword);
       correctable[slot][codeword]       = fr_fec_tb_correctable(slot, codeword);
@@ -259,7 +302,8 @@ module tb_fec_decoder;
           end
         end
       end
-      if (length[slot][codeword] <= T && degree[slot][codeword] < length[slot][codeword]) short_locators++;
+      if (length[slot][codeword] <= T && degree[slot][codeword] < length[slot][codeword])
+        short_locators++;
     end
   endfunction
 
@@ -276,8 +320,15 @@ module tb_fec_decoder;
         end else begin
           for (int j = 0; j < PARITY; j++) begin
             if (syndromes[codeword].syndrome[j] !== syndrome[slot][codeword][j]) begin
-              mismatch(SYNDROMES, $sformatf("S%0d of %s: expected %03h, seen %03h", j, label(slot, codeword),
-                                 syndrome[slot][codeword][j], syndromes[codeword].syndrome[j]));
+              mismatch(SYNDROMES, $sformatf(
+                       "S%0d of %s: expected %03h, seen %03h",
+                       j,
+                       label(
+                           slot, codeword
+                       ),
+                       syndrome[slot][codeword][j],
+                       syndromes[codeword].syndrome[j]
+                       ));
             end
           end
         end
@@ -302,12 +353,24 @@ module tb_fec_decoder;
           continue;
         end
         if (key[codeword].length !== LENGTH_W'(length[slot][codeword])) begin
-          mismatch(KEY, $sformatf("length of %s: expected %0d, seen %0d", label(slot, codeword),
-                             length[slot][codeword], key[codeword].length));
+          mismatch(KEY, $sformatf(
+                   "length of %s: expected %0d, seen %0d",
+                   label(
+                       slot, codeword
+                   ),
+                   length[slot][codeword],
+                   key[codeword].length
+                   ));
         end
         if (key[codeword].nonzero !== (nonzero[slot][codeword] != 0)) begin
-          mismatch(KEY, $sformatf("key nonzero of %s: expected %0d, seen %b", label(slot, codeword),
-                             nonzero[slot][codeword], key[codeword].nonzero));
+          mismatch(KEY, $sformatf(
+                   "key nonzero of %s: expected %0d, seen %b",
+                   label(
+                       slot, codeword
+                   ),
+                   nonzero[slot][codeword],
+                   key[codeword].nonzero
+                   ));
         end
         if (length[slot][codeword] > T) continue;
         if ($isunknown(key[codeword].lambda)) begin
@@ -320,11 +383,22 @@ module tb_fec_decoder;
         end
         checked_lambdas++;
         if (seen_degree != degree[slot][codeword]) begin
-          mismatch(KEY, $sformatf("lambda degree of %s: expected %0d, seen %0d", label(slot, codeword),
-                             degree[slot][codeword], seen_degree));
+          mismatch(KEY, $sformatf(
+                   "lambda degree of %s: expected %0d, seen %0d",
+                   label(
+                       slot, codeword
+                   ),
+                   degree[slot][codeword],
+                   seen_degree
+                   ));
         end else if (fr_fec_tb_lambda_scaled(slot, codeword) == 0) begin
-          mismatch(KEY, $sformatf("lambda of %s is not a multiple of the textbook locator, seen %p",
-                             label(slot, codeword), key[codeword].lambda));
+          mismatch(KEY, $sformatf(
+                   "lambda of %s is not a multiple of the textbook locator, seen %p",
+                   label(
+                       slot, codeword
+                   ),
+                   key[codeword].lambda
+                   ));
         end
       end else if (key[codeword].valid !== 1'b0) begin
         mismatch(KEY, $sformatf("unexpected key of %s", codeword == 0 ? "A" : "B"));
@@ -343,17 +417,35 @@ module tb_fec_decoder;
           continue;
         end
         if (decision[codeword].correctable !== (correctable[slot][codeword] != 0)) begin
-          mismatch(DECISION, $sformatf("correctable of %s: expected %0d, seen %b", label(slot, codeword),
-                             correctable[slot][codeword], decision[codeword].correctable));
+          mismatch(DECISION, $sformatf(
+                   "correctable of %s: expected %0d, seen %b",
+                   label(
+                       slot, codeword
+                   ),
+                   correctable[slot][codeword],
+                   decision[codeword].correctable
+                   ));
         end
         if (decision[codeword].nonzero !== (nonzero[slot][codeword] != 0)) begin
-          mismatch(DECISION, $sformatf("decision nonzero of %s: expected %0d, seen %b", label(slot, codeword),
-                             nonzero[slot][codeword], decision[codeword].nonzero));
+          mismatch(DECISION, $sformatf(
+                   "decision nonzero of %s: expected %0d, seen %b",
+                   label(
+                       slot, codeword
+                   ),
+                   nonzero[slot][codeword],
+                   decision[codeword].nonzero
+                   ));
         end
         if (correctable[slot][codeword] != 0 &&
             decision[codeword].symbols !== COUNT_SYMBOLS_W'(corrected_symbols[slot][codeword])) begin
-          mismatch(DECISION, $sformatf("symbols of %s: expected %0d, seen %0d", label(slot, codeword),
-                             corrected_symbols[slot][codeword], decision[codeword].symbols));
+          mismatch(DECISION, $sformatf(
+                   "symbols of %s: expected %0d, seen %0d",
+                   label(
+                       slot, codeword
+                   ),
+                   corrected_symbols[slot][codeword],
+                   decision[codeword].symbols
+                   ));
         end
       end else if (decision[codeword].valid !== 1'b0) begin
         mismatch(DECISION, $sformatf("unexpected decision of %s", codeword == 0 ? "A" : "B"));
@@ -372,12 +464,19 @@ module tb_fec_decoder;
         int wrong = 0;
         checked_errors++;
         if (errors[codeword].valid !== 1'b1) begin
-          mismatch(ERRORS, $sformatf("error values of word %0d of %s missing", index, label(slot, codeword)));
+          mismatch(ERRORS, $sformatf(
+                   "error values of word %0d of %s missing", index, label(slot, codeword)));
           continue;
         end
         if (errors[codeword].index !== WORD_INDEX_W'(index)) begin
-          mismatch(ERRORS, $sformatf("error index of %s: expected %0d, seen %0d", label(slot, codeword), index,
-                             errors[codeword].index));
+          mismatch(ERRORS, $sformatf(
+                   "error index of %s: expected %0d, seen %0d",
+                   label(
+                       slot, codeword
+                   ),
+                   index,
+                   errors[codeword].index
+                   ));
         end
         if (correctable[slot][codeword] == 0) continue;
         for (int u = 0; u < UNITS; u++) begin
@@ -385,8 +484,15 @@ module tb_fec_decoder;
           if (errors[codeword].value[u] !== expected) begin
             wrong++;
             if (wrong <= 3) begin
-              mismatch(ERRORS, $sformatf("error value of symbol %0d of %s: expected %03h, seen %03h", index * UNITS + u,
-                                 label(slot, codeword), expected, errors[codeword].value[u]));
+              mismatch(ERRORS, $sformatf(
+                       "error value of symbol %0d of %s: expected %03h, seen %03h",
+                       index * UNITS + u,
+                       label(
+                           slot, codeword
+                       ),
+                       expected,
+                       errors[codeword].value[u]
+                       ));
             end
           end
         end
@@ -402,16 +508,18 @@ module tb_fec_decoder;
   // whose first word is presented at E + 2 or later
   task automatic check_output();
     if (output_due.exists(edge_count)) begin
-      int            slot = output_due[edge_count] / PAIR_WORDS;
-      int            index = output_due[edge_count] % PAIR_WORDS;
-      logic    [1:0] flags;
-      decoder_data_t expected;
-      int            wrong = 0;
+      int                  slot = output_due[edge_count] / PAIR_WORDS;
+      int                  index = output_due[edge_count] % PAIR_WORDS;
+      logic          [1:0] flags;
+      decoder_data_t       expected;
+      int                  wrong = 0;
 
       checked_words++;
       if (index == 0) begin
-        pair_correct[slot]  = correct_seen.exists(edge_count - 1) ? correct_seen[edge_count-1] : 1'b1;
-        pair_indicate[slot] = indicate_seen.exists(edge_count - 1) ? indicate_seen[edge_count-1] : 1'b1;
+        pair_correct[slot] = correct_seen.exists(edge_count - 1) ? correct_seen[edge_count-1] :
+            1'b1;
+        pair_indicate[slot] = indicate_seen.exists(edge_count - 1) ? indicate_seen[edge_count-1] :
+            1'b1;
       end
 
       for (int codeword = 0; codeword < CODEWORDS; codeword++) begin
@@ -431,23 +539,41 @@ module tb_fec_decoder;
         mismatch(OUTPUT, $sformatf("word %0d of pair %0d missing", index, pair_number[slot]));
       end else begin
         if (fec_start !== (index == 0)) begin
-          mismatch(OUTPUT, $sformatf("start of word %0d of pair %0d: seen %b", index, pair_number[slot], fec_start));
+          mismatch(OUTPUT, $sformatf(
+                   "start of word %0d of pair %0d: seen %b", index, pair_number[slot], fec_start));
         end
         if (fec_marker !== (index == 0 && pair_marker[slot])) begin
-          mismatch(OUTPUT, $sformatf("marker of word %0d of pair %0d: expected %0d, seen %b", index, pair_number[slot],
-                             index == 0 && pair_marker[slot], fec_marker));
+          mismatch(OUTPUT, $sformatf(
+                   "marker of word %0d of pair %0d: expected %0d, seen %b",
+                   index,
+                   pair_number[slot],
+                   index == 0 && pair_marker[slot],
+                   fec_marker
+                   ));
         end
         if (fec_uncorrectable !== flags) begin
-          mismatch(OUTPUT, $sformatf("flags of word %0d of pair %0d (correct %0d, indicate %0d): expected %b, seen %b", index,
-                             pair_number[slot], pair_correct[slot], pair_indicate[slot], flags,
-                             fec_uncorrectable));
+          mismatch(OUTPUT, $sformatf(
+                   "flags of word %0d of pair %0d (correct %0d, indicate %0d): expected %b, seen %b",
+                   index,
+                   pair_number[slot],
+                   pair_correct[slot],
+                   pair_indicate[slot],
+                   flags,
+                   fec_uncorrectable
+                   ));
         end
         for (int u = 0; u < UNITS; u++) begin
           if (fec_data[u] !== expected[u]) begin
             wrong++;
             if (wrong <= 3) begin
-              mismatch(OUTPUT, $sformatf("unit %0d of pair %0d (correct %0d): expected %05h, seen %05h", index * UNITS + u,
-                                 pair_number[slot], pair_correct[slot], expected[u], fec_data[u]));
+              mismatch(OUTPUT, $sformatf(
+                       "unit %0d of pair %0d (correct %0d): expected %05h, seen %05h",
+                       index * UNITS + u,
+                       pair_number[slot],
+                       pair_correct[slot],
+                       expected[u],
+                       fec_data[u]
+                       ));
             end
           end
         end
@@ -455,16 +581,29 @@ module tb_fec_decoder;
       output_due.delete(edge_count);
     end else if (fec_valid !== 1'b0 || fec_start !== 1'b0 || fec_marker !== 1'b0 ||
                  fec_uncorrectable !== 2'b00 || fec_data !== '0) begin
-      mismatch(OUTPUT, $sformatf("output without a word due: valid %b, start %b, marker %b, flags %b, data nonzero %b",
-                         fec_valid, fec_start, fec_marker, fec_uncorrectable, fec_data !== '0));
+      mismatch(OUTPUT, $sformatf(
+               "output without a word due: valid %b, start %b, marker %b, flags %b, data nonzero %b",
+               fec_valid,
+               fec_start,
+               fec_marker,
+               fec_uncorrectable,
+               fec_data !== '0
+               ));
     end
   endtask
 
   function automatic string event_text(input fr_fec_pair_event_t pair);
     string text;
-    text = $sformatf("uncorrectable %b, corrected %b, symbols %0d/%0d, bits %0d, lanes", pair.uncorrectable,
-                     pair.corrected, pair.symbols[0], pair.symbols[1], pair.bits);
-    for (int lane = 0; lane < LANES; lane++) text = $sformatf("%s %0d", text, pair.lane_symbols[lane]);
+    text = $sformatf(
+        "uncorrectable %b, corrected %b, symbols %0d/%0d, bits %0d, lanes",
+        pair.uncorrectable,
+        pair.corrected,
+        pair.symbols[0],
+        pair.symbols[1],
+        pair.bits
+    );
+    for (int lane = 0; lane < LANES; lane++)
+    text = $sformatf("%s %0d", text, pair.lane_symbols[lane]);
     return text;
   endfunction
 
@@ -487,8 +626,17 @@ module tb_fec_decoder;
         expected.lane_symbols[lane] = (COUNT_SYMBOLS_W + 1)'(event_lane_symbols[slot][lane]);
       end
       if (pair_event !== expected) begin
-        mismatch(EVENT, $sformatf("event of pair %0d: expected valid, %s, seen valid %b, %s", pair_number[slot],
-                           event_text(expected), pair_event.valid, event_text(pair_event)));
+        mismatch(EVENT, $sformatf(
+                 "event of pair %0d: expected valid, %s, seen valid %b, %s",
+                 pair_number[slot],
+                 event_text(
+                     expected
+                 ),
+                 pair_event.valid,
+                 event_text(
+                     pair_event
+                 )
+                 ));
       end
       event_due.delete(edge_count);
     end else if (pair_event.valid !== 1'b0) begin
@@ -506,7 +654,8 @@ module tb_fec_decoder;
     correct_seen[edge_count]  = correct;
     indicate_seen[edge_count] = indicate;
     if (edge_count > EDGE_LIMIT) begin
-      $display("FAIL tb_fec_decoder %s seed %0d: no end after %0d edges", test_name, seed, EDGE_LIMIT);
+      $display("FAIL tb_fec_decoder %s seed %0d: no end after %0d edges", test_name, seed,
+               EDGE_LIMIT);
       $fatal(1, "tb_fec_decoder timed out");
     end
   end
@@ -552,21 +701,26 @@ module tb_fec_decoder;
                                input int position = -1);
     kind_of[slot][codeword] = kind;
     if (fr_fec_tb_make(slot, codeword, kind, count, position, random_fill(), UNITS) != 0) begin
-      mismatch(RUN, $sformatf("reference fault on pair %0d %s, kind %0d, count %0d", pair_number[slot],
-                         codeword == 0 ? "A" : "B", kind, count));
+      mismatch(RUN, $sformatf(
+               "reference fault on pair %0d %s, kind %0d, count %0d",
+               pair_number[slot],
+               codeword == 0 ? "A" : "B",
+               kind,
+               count
+               ));
     end
   endfunction
 
   function automatic void schedule(input int slot, input int last_edge);
     if (verbose) begin
-      $display("pair %0d last word at edge %0d, marker %0d: %s, %s", pair_number[slot], last_edge, pair_marker[slot],
-               label(slot, 0), label(slot, 1));
+      $display("pair %0d last word at edge %0d, marker %0d: %s, %s", pair_number[slot], last_edge,
+               pair_marker[slot], label(slot, 0), label(slot, 1));
     end
     syndromes_due[last_edge+SYNDROME_LATENCY] = slot;
     key_due[last_edge+KEY_EDGE] = slot;
     decision_due[last_edge+DECISION_EDGE] = slot;
     for (int index = 0; index < PAIR_WORDS; index++) begin
-      errors_due[last_edge+ERROR_EDGE+index] = slot * PAIR_WORDS + index;
+      errors_due[last_edge+ERROR_EDGE+index]  = slot * PAIR_WORDS + index;
       output_due[last_edge+OUTPUT_EDGE+index] = slot * PAIR_WORDS + index;
     end
     event_due[last_edge+EVENT_EDGE] = slot;
@@ -699,7 +853,8 @@ module tb_fec_decoder;
         int draw = (pair + codeword) % 3;
         if (draw == 0) make(slot, codeword, KIND_PARITY, pair < 6 ? T + pair % 2 : pick(1, PARITY));
         else if (draw == 1) make(slot, codeword, KIND_ENDS, pick(2, 40));
-        else make(slot, codeword, KIND_WORD_ENDS, pick(1, 2 * PAIR_WORDS < 40 ? 2 * PAIR_WORDS : 40));
+        else
+          make(slot, codeword, KIND_WORD_ENDS, pick(1, 2 * PAIR_WORDS < 40 ? 2 * PAIR_WORDS : 40));
       end
       load_pair(slot);
       send_pair(slot);
@@ -842,15 +997,17 @@ module tb_fec_decoder;
     checks = checked_syndromes + checked_keys + checked_decisions + checked_errors + checked_words + checked_events;
     if (checked_words == 0 || checked_events == 0) mismatch(RUN, "no pair was checked");
     if (failures == 0) begin
-      $display("PASS tb_fec_decoder %s seed %0d: %0d lanes, %0d pairs, %0d discarded, %0d resets, %0d checks (%0d words, %0d locators, %0d error words), %0d codewords flagged, %0d short locators",
-               test_name, seed, LANES, pairs_made, pairs_discarded, resets, checks, checked_words, checked_lambdas,
-               checked_errors, flagged_codewords, short_locators);
+      $display(
+          "PASS tb_fec_decoder %s seed %0d: %0d lanes, %0d pairs, %0d discarded, %0d resets, %0d checks (%0d words, %0d locators, %0d error words), %0d codewords flagged, %0d short locators",
+          test_name, seed, LANES, pairs_made, pairs_discarded, resets, checks, checked_words,
+          checked_lambdas, checked_errors, flagged_codewords, short_locators);
       $finish;
     end else begin
-      $display("FAIL tb_fec_decoder %s seed %0d: %0d mismatches (syndromes %0d, key %0d, decision %0d, error values %0d, output %0d, event %0d, run %0d)",
-               test_name, seed, failures, check_failures[SYNDROMES], check_failures[KEY],
-               check_failures[DECISION], check_failures[ERRORS], check_failures[OUTPUT], check_failures[EVENT],
-               check_failures[RUN]);
+      $display(
+          "FAIL tb_fec_decoder %s seed %0d: %0d mismatches (syndromes %0d, key %0d, decision %0d, error values %0d, output %0d, event %0d, run %0d)",
+          test_name, seed, failures, check_failures[SYNDROMES], check_failures[KEY],
+          check_failures[DECISION], check_failures[ERRORS], check_failures[OUTPUT],
+          check_failures[EVENT], check_failures[RUN]);
       $fatal(1, "tb_fec_decoder failed");
     end
   end
