@@ -970,6 +970,16 @@ module tb_fec_decoder;
     foreach (check_failures[check]) check_failures[check] = 0;
     if (fr_fec_tb_selftest() != 0) mismatch(RUN, "reference self test failed");
 
+    // Unit latencies against the block's
+    if (OUTPUT_EDGE + PAIR_WORDS - 1 != DECODE_LATENCY) begin
+      mismatch(RUN, $sformatf(
+               "unit latencies add up to %0d, DECODE_LATENCY is %0d",
+               OUTPUT_EDGE + PAIR_WORDS - 1,
+               DECODE_LATENCY
+               ));
+    end
+    if (COUNT_LATENCY != 2) mismatch(RUN, $sformatf("COUNT_LATENCY is %0d, not 2", COUNT_LATENCY));
+
     #1;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
