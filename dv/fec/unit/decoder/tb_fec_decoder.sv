@@ -109,7 +109,9 @@ module tb_fec_decoder;
   localparam int DECISION_EDGE = KEY_EDGE + DECISION_LATENCY;
   localparam int ERROR_EDGE = KEY_EDGE + ERROR_LATENCY;
   localparam int OUTPUT_EDGE = ERROR_EDGE + 1;
-  localparam int EVENT_EDGE = OUTPUT_EDGE + COUNT_LATENCY - 1;
+  // The counts need every word's error values, so the event follows the
+  // pair's last output word and its counts land COUNT_LATENCY after it
+  localparam int EVENT_EDGE = OUTPUT_EDGE + PAIR_WORDS - 1 + COUNT_LATENCY - 1;
   localparam int DRAIN_EDGES = EVENT_EDGE + PAIR_WORDS + 4;
 
   // --------------------------------------------------------------------------
