@@ -125,6 +125,7 @@ typedef struct {
   long tag_word;
   int tag_offset;
   int tag_count;
+  long marked_edge;
   uint32_t offsets_seen[8];
 } fec_lane_t;
 

@@ -190,6 +190,12 @@ int fec_model_get(void *model, const char *key, int index) {
   if (!strcmp(key, "lane_pair_bits")) return m->lane_pair_bits;
   if (!strcmp(key, "am_period_min")) return m->am_period_min;
   if (!strcmp(key, "lane_words")) return (int)m->stream[lane].words;
+  if (!strcmp(key, "start_edge")) return (int)m->start_edge;
+  if (!strcmp(key, "marked_edge")) return (int)m->lane[lane].marked_edge;
+  if (!strcmp(key, "held")) {
+    if (!m->reading) return 0;
+    return (int)(m->lane[lane].accepted - m->read_base[lane] - m->reads);
+  }
   if (!strcmp(key, "offsets")) {
     int seen = 0;
     for (int i = 0; i < 8; i++) seen += __builtin_popcount(m->lane[lane].offsets_seen[i]);
@@ -279,4 +285,11 @@ void fec_model_accept(void *model, int index, int first_edge) {
 
 void fec_model_drop(void *model) {
   block_release((fec_model_t *)model);
+}
+
+void fec_model_discard(void *model, int index) {
+  fec_model_t *m = (fec_model_t *)model;
+  if (!pair_at(m, index)) return;
+  m->queue_head = (m->queue_head + index + 1) % PAIR_QUEUE;
+  m->queue_size -= index + 1;
 }

@@ -571,6 +571,7 @@ static void lane_accept(fec_model_t *m, int p, const uint64_t *bits, long stream
   word->edge = m->edge;
   word->stream_position = stream_position;
   word->marked = marked;
+  if (marked) lane->marked_edge = m->edge;
   if (marked && m->edge >= m->guard_first && m->edge <= m->guard_last) {
     undecidable(m, "a marker falls inside the guard of a return to search");
   }

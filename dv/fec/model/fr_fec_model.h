@@ -79,5 +79,6 @@ int fec_model_pair_chunk(void *model, int index, int word, int mode, int chunk);
 int fec_model_mode(void *model, int first_edge);
 void fec_model_accept(void *model, int index, int first_edge);
 void fec_model_drop(void *model);
+void fec_model_discard(void *model, int index);
 
 #endif

@@ -1,0 +1,785 @@
+// ============================================================================
+// fr_fec_tb_tests.svh
+// FEC top-level tests
+// ============================================================================
+
+class fr_fec_tb_tests extends fr_fec_tb_env;
+  int physical[LANES];
+
+  function new(string test_name, int unsigned seed);
+    super.new(test_name, seed);
+  endfunction
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function int marker_pair(int index);
+    return 3 + settings.am_period * index;
+  endfunction
+
+  function int period_words();
+    return settings.am_period * LANE_PAIR_BITS / LANE_BITS;
+  endfunction
+
+  // Skews in whole words and bits, by physical lane
+  function void set_skew(int p, int words, int bits);
+    model_set("skew_bits", p, words * LANE_BITS + bits);
+  endfunction
+
+  // One lane behind every other by at least two words, so that its own
+  // events never meet another lane's marker inside the guard
+  function int lagging_lanes(int lag_words, int spread_words);
+    int lag;
+    random_lanes(0, physical);
+    lag = rng.range(0, LANES - 1);
+    for (int p = 0; p < LANES; p++) begin
+      if (p == lag) set_skew(p, lag_words, rng.range(0, LANE_BITS - 1));
+      else begin
+        set_skew(p, rng.range(lag_words > spread_words ? lag_words - spread_words : 0, lag_words - 2),
+                 rng.range(0, LANE_BITS - 1));
+      end
+    end
+    return lag;
+  endfunction
+
+  task start(fr_fec_tb_settings_t s);
+    model_set("am_period", 0, s.am_period);
+    bring_up(s);
+  endtask
+
+  task align_and_pairs(int pairs_wanted);
+    wait_aligned(8 * period_words() + 400);
+    wait_pairs(board.pairs + pairs_wanted, pairs_wanted * 2 * PAIR_WORDS * 2 + 600);
+  endtask
+
+  task final_checks();
+    settle();
+    check_status();
+    check_counters();
+  endtask
+
+  // Position within the pair presented at an edge, or -1 between pairs
+  function int position_at(int edge_at);
+    for (int i = board.first_edges.size() - 1; i >= 0; i--) begin
+      if (board.first_edges[i] <= edge_at) begin
+        if (edge_at - board.first_edges[i] < PAIR_WORDS) return edge_at - board.first_edges[i];
+        return -1;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void require_positions(int hits[PAIR_WORDS], string what);
+    string missing;
+    missing = "";
+    for (int w = 0; w < PAIR_WORDS; w++) begin
+      if (hits[w] == 0) missing = {missing, $sformatf(" %0d", w)};
+    end
+    require(missing == "", $sformatf("%s never met word%s of a pair", what, missing));
+  endfunction
+
+  // ==========================================================================
+  // Traffic and decoding
+  // ==========================================================================
+  task test_smoke();
+    random_lanes(SKEW_WORDS - 1, physical);
+    start(settings);
+    align_and_pairs(30);
+    final_checks();
+    pass(30);
+  endtask
+
+  task test_random_errors();
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_min", 0, 0);
+    model_set("errors_max", 0, T);
+    start(settings);
+    align_and_pairs(60);
+    check_counters();
+    wait_pairs(board.pairs + 20, 1000);
+    final_checks();
+    require(board.flagged[0] == 0 && board.flagged[1] == 0,
+            $sformatf("%0d and %0d codewords flagged with at most 15 errors", board.flagged[0],
+                      board.flagged[1]));
+    pass(80);
+  endtask
+
+  task test_many_errors();
+    fr_fec_tb_settings_t s;
+    s = settings;
+    s.run = 0;
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_min", 0, 16);
+    model_set("errors_max", 0, 40);
+    for (int n = 0; n < 400; n += 5) begin
+      model_add("symbols", n, 0, 15);
+      model_add("symbols", n + 1, 1, 16);
+    end
+    start(s);
+    align_and_pairs(60);
+    final_checks();
+    require(board.flagged[0] > 0 && board.flagged[1] > 0, "no codeword flagged with 16 to 40 errors");
+    pass(60);
+  endtask
+
+  // Kinds by pair: 15 whole units, 16 whole units, 291 bits and 292 bits,
+  // each of the bit bursts from the last bit of a symbol
+  function int burst_kind(int tx);
+    if (tx < 0) return -1;
+    if ((tx - 3) % settings.am_period == 0) return -1;
+    return tx % 4;
+  endfunction
+
+  task test_burst();
+    int kind_count[4];
+    random_lanes(SKEW_WORDS - 1, physical);
+    for (int n = 0; n < 600; n++) begin
+      int lane;
+      int kind;
+      kind = burst_kind(n);
+      lane = rng.range(0, LANES - 1);
+      case (kind)
+        0: model_add("burst_units", n, lane, rng.range(0, 544 / LANES - 15), 15);
+        1: model_add("burst_units", n, lane, rng.range(0, 544 / LANES - 16), 16);
+        2: model_add("burst_bits", n, lane, 10 * rng.range(0, (LANE_PAIR_BITS - 300) / 10) + 9, 291);
+        3: model_add("burst_bits", n, lane, 10 * rng.range(0, (LANE_PAIR_BITS - 300) / 10) + 9, 292);
+        default: ;
+      endcase
+    end
+    start(settings);
+    align_and_pairs(48);
+    final_checks();
+    kind_count = '{0, 0, 0, 0};
+    foreach (board.tx_seen[i]) begin
+      int kind;
+      logic [1:0] flags;
+      kind  = burst_kind(board.tx_seen[i]);
+      flags = board.flags_list[i];
+      if (kind < 0) continue;
+      kind_count[kind]++;
+      case (kind)
+        0, 2: require(flags == 2'b00, $sformatf("pair %0d, burst kind %0d, flagged %b", board.tx_seen[i], kind, flags));
+        1: require(flags == 2'b11, $sformatf("pair %0d, 16 units, flags %b", board.tx_seen[i], flags));
+        default: require(flags == 2'b01 || flags == 2'b10,
+                         $sformatf("pair %0d, 292 bits, flags %b", board.tx_seen[i], flags));
+      endcase
+    end
+    foreach (kind_count[k]) require(kind_count[k] >= 5, $sformatf("burst kind %0d on %0d pairs", k, kind_count[k]));
+    pass(48);
+  endtask
+
+  task test_syndrome_degree();
+    random_lanes(SKEW_WORDS - 1, physical);
+    for (int n = 0; n < 500; n++) if (n % 3) model_add("syndrome", n, n % 3 - 1, 0);
+    start(settings);
+    align_and_pairs(40);
+    final_checks();
+    require(board.flagged[0] > 5 && board.flagged[1] > 5, "too few codewords flagged");
+    pass(40);
+  endtask
+
+  // ==========================================================================
+  // Mode changes under traffic
+  // ==========================================================================
+  task test_mode_switch();
+    fr_fec_tb_settings_t s;
+    int boundary[3];
+    s = settings;
+    s.run = 0;
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_min", 0, 0);
+    model_set("errors_max", 0, 22);
+    start(s);
+    wait_aligned(8 * period_words() + 400);
+    wait_pairs(board.pairs + 2, 400);
+    repeat (60) begin
+      ctrl_mode(rng.chance(50), rng.chance(50));
+      cycles(rng.range(0, 12));
+    end
+    ctrl_mode(1'b1, 1'b1);
+    final_checks();
+    for (int m = 0; m < 4; m++) require(board.modes_seen[m] >= 2, $sformatf("mode %0d on %0d pairs", m, board.modes_seen[m]));
+    boundary = '{0, 0, 0};
+    foreach (ctrl_landings[i]) begin
+      foreach (board.first_edges[j]) begin
+        int lead;
+        lead = board.first_edges[j] - ctrl_landings[i];
+        if (lead >= 1 && lead <= 3) boundary[lead-1]++;
+      end
+    end
+    require(boundary[0] > 0 && boundary[1] > 0 && boundary[2] > 0,
+            $sformatf("pairs started 1, 2 and 3 edges after a write: %0d, %0d, %0d", boundary[0],
+                      boundary[1], boundary[2]));
+    pass(40);
+  endtask
+
+  // ==========================================================================
+  // Registers and counters
+  // ==========================================================================
+  task test_registers();
+    addr_t list[$];
+    addr_t unmapped[$];
+    data_t value;
+
+    reset_block();
+    mapped_addresses(list);
+    foreach (list[i]) read(list[i], value);
+
+    // Read-write fields with strobes
+    repeat (40) begin
+      addr_t target;
+      target = list[rng.range(0, 5)];
+      if (target == CTRL) begin
+        write(CTRL, rng.next32() & ~(CTRL_DP_RESET | CTRL_RESTART), 4'(rng.next32()));
+      end else begin
+        write(target, rng.next32(), 4'(rng.next32()));
+      end
+      read(target, value);
+    end
+    write(AM_PERIOD, AM_PERIOD_MIN - 1);
+    write(AM_PERIOD, 0);
+    write(AM_PERIOD, AM_PERIOD_MIN);
+    write(AM_PERIOD, 32'hFFFF_F000 | AM_PERIOD_MAX);
+    write(AM_PERIOD, 0, 4'b0010);
+    write(AM_PERIOD, 0, 4'b0001);
+    write(AM_PERIOD, 32'h0000_0100, 4'b0010);
+    write(AM_PERIOD, 0, 4'b0001);
+    read(AM_PERIOD, value);
+    write(MARKER, 32'h0003_0003);
+    write(MARKER, 32'h0000_0203);
+    write(MARKER, 32'h0001_010F);
+    write(MARKER, 32'h0000_0000, 4'b0100);
+    write(MARKER, 32'h0000_0000, 4'b0010);
+    write(MARKER, 32'hFFFF_FFFF);
+    read(MARKER, value);
+    write(CNT_CTRL, 32'hFFFF_FFFF);
+    read(CNT_CTRL, value);
+    write(CTRL, CTRL_RESTART | CTRL_CORRECT | CTRL_INDICATE);
+    read(CTRL, value);
+
+    // Read-only and unmapped addresses, and ignored low address bits
+    foreach (list[i]) begin
+      if (i >= 4 && list[i] != CNT_CTRL) write(list[i], rng.next32());
+      read(list[i] | addr_t'(rng.range(1, 3)), value);
+    end
+    unmapped = '{13'h018, 13'h01C, 13'h0FC, 13'h1C4, 13'h1FFC, 13'h0800, 13'h1000, 13'h0400};
+    for (int p = LANES; p < 8; p++) begin
+      unmapped.push_back(LANE_STATUS + addr_t'(4 * p));
+      unmapped.push_back(CNT_LANE_SYMBOLS + addr_t'(4 * p));
+      unmapped.push_back(CNT_MISMATCH + addr_t'(4 * p));
+      unmapped.push_back(CNT_LOCK_LOSS + addr_t'(4 * p));
+    end
+    repeat (30) begin
+      addr_t a;
+      a = addr_t'(rng.next32());
+      if (!is_mapped(a)) unmapped.push_back(a);
+    end
+    foreach (unmapped[i]) begin
+      if (is_mapped(unmapped[i])) continue;
+      write(unmapped[i], rng.next32());
+      read(unmapped[i], value);
+    end
+
+    // Snapshot and clear under traffic
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_min", 0, 0);
+    model_set("errors_max", 0, 20);
+    settings.run = 0;
+    apply_settings(settings);
+    model_set("am_period", 0, settings.am_period);
+    restart();
+    fec_model_start_lanes(model);
+    align_and_pairs(10);
+    check_counters();
+    cycles(rng.range(20, 60));
+    foreach (list[i]) if (i >= 6) read(list[i], value);
+    write(CNT_CTRL, CNT_CTRL_CLEAR);
+    cycles(rng.range(5, 40));
+    check_counters();
+    check_counters(1'b1);
+    cycles(rng.range(5, 40));
+    check_counters();
+    final_checks();
+    pass(10, 200);
+  endtask
+
+  task test_counters();
+    fr_fec_tb_settings_t s;
+    s = settings;
+    s.run = 0;
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_min", 0, 0);
+    model_set("errors_max", 0, 18);
+    for (int i = 2; i < 40; i += 3) model_add("marker_bits", marker_pair(i), rng.range(0, LANES - 1), 4 + rng.range(0, 6));
+    start(s);
+    align_and_pairs(4);
+    repeat (10) begin
+      cycles(rng.range(0, 120));
+      case (rng.range(0, 3))
+        0: write(CNT_CTRL, CNT_CTRL_CLEAR);
+        1: check_counters(1'b1);
+        default: check_counters();
+      endcase
+    end
+    final_checks();
+    pass(40);
+  endtask
+
+  // Counters narrowed at build time reach their maximum
+  task test_saturation();
+    fr_fec_tb_settings_t s;
+    data_t value;
+    s = settings;
+    s.run = 0;
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_min", 0, 8);
+    model_set("errors_max", 0, 18);
+    start(s);
+    align_and_pairs(8);
+    check_counters();
+    wait_pairs(board.pairs + (1 << COUNTER_W) + 20, (1 << COUNTER_W) * 2 * PAIR_WORDS * 2 + 2000);
+    check_counters();
+    read(CNT_PAIRS, value);
+    require(COUNTER_W < 32 && value == data_t'((1 << COUNTER_W) - 1),
+            $sformatf("CNT_PAIRS reads %0d at a width of %0d", value, COUNTER_W));
+    final_checks();
+    pass(100);
+  endtask
+
+  // ==========================================================================
+  // Resets and restart with pairs inside
+  // ==========================================================================
+  task test_rst_n();
+    int hits[PAIR_WORDS];
+    void'(lagging_lanes(40, 40));
+    start(settings);
+    align_and_pairs(4);
+    for (int offset = 0; offset < 12; offset++) begin
+      int first;
+      int reset_edge;
+      wait_start(400, first);
+      while (edge_count < first - 1 + offset) @(cycle_done);
+      reset_edge = edge_count + 2;
+      rst_request = 1'b0;
+      cycles(3);
+      if (position_at(reset_edge - 1) >= 0) hits[position_at(reset_edge - 1)]++;
+      cycles(rng.range(0, 4));
+      wait_quiet(RESTART_GUARD + 8, 2000);
+      rst_request = 1'b1;
+      wait_ready();
+      check_counters();
+      apply_settings(settings);
+      quiet_restart();
+      align_and_pairs(4);
+    end
+    require_positions(hits, "rst_n");
+    final_checks();
+    pass(40);
+  endtask
+
+  task test_dp_reset();
+    int hits[PAIR_WORDS];
+    void'(lagging_lanes(40, 40));
+    start(settings);
+    align_and_pairs(4);
+    for (int offset = 2; offset < 14; offset++) begin
+      int first;
+      fr_fec_tb_apb_item item;
+      wait_start(400, first);
+      item = post_at(first + offset, CTRL, ctrl_shadow | CTRL_DP_RESET);
+      finish(item);
+      cycles(2);
+      if (position_at(item.edge_landed) >= 0) hits[position_at(item.edge_landed)]++;
+      cycles(rng.range(0, 6));
+      if (offset % 3 == 0) check_counters();
+      wait_quiet(RESTART_GUARD + 12, 2000);
+      write(CTRL, ctrl_shadow & ~CTRL_DP_RESET);
+      align_and_pairs(4);
+    end
+    require_positions(hits, "datapath reset");
+    final_checks();
+    pass(40);
+  endtask
+
+  // Restarts land at every word of a pair, each at a clock with no marker
+  // near, so the pairs already inside must leave whole
+  task test_restart();
+    int hits[PAIR_WORDS];
+    void'(lagging_lanes(40, 40));
+    start(settings);
+    align_and_pairs(4);
+    for (int offset = 2; offset < 14; offset++) begin
+      int first;
+      fr_fec_tb_apb_item item;
+      first = -1;
+      while (first < 0) begin
+        wait_start(400, first);
+        if (fec_model_quiet(model, offset + RESTART_GUARD + 6) == 0) first = -1;
+        if (failures > 0) break;
+      end
+      item = post_at(first + offset, CTRL, ctrl_shadow | CTRL_RESTART);
+      finish(item);
+      if (position_at(item.edge_landed) >= 0) hits[position_at(item.edge_landed)]++;
+      align_and_pairs(4);
+    end
+    require_positions(hits, "RESTART");
+    require(model_get("align_losses") == 0, "an alignment loss without cause");
+    final_checks();
+    pass(40);
+  endtask
+
+  // ==========================================================================
+  // Skew
+  // ==========================================================================
+  function int pick_period(int seed_index);
+    int choices[4];
+    choices = '{AM_PERIOD_MIN, AM_PERIOD_MIN + 5, AM_PERIOD_MIN + 14, AM_PERIOD_MIN + 28};
+    return choices[seed_index % 4];
+  endfunction
+
+  task test_skew_random();
+    random_lanes(SKEW_WORDS - 1, physical);
+    start(settings);
+    align_and_pairs(24);
+    check_status();
+    final_checks();
+    pass(24);
+  endtask
+
+  // The last lane exactly the given clocks behind the first
+  task skew_limit(int lag_clocks, int aligns);
+    int lead;
+    int lag;
+    int bits;
+    int order[$];
+    settings.am_period = pick_period(int'(seed) - 1);
+    for (int l = 0; l < LANES; l++) order.push_back(l);
+    rng.shuffle(order);
+    foreach (order[p]) begin
+      model_set("perm", p, order[p]);
+      physical[order[p]] = p;
+    end
+    lead = rng.range(0, LANES - 1);
+    lag  = (lead + 1 + rng.range(0, LANES - 2)) % LANES;
+    bits = rng.range(0, LANE_BITS - 1);
+    for (int p = 0; p < LANES; p++) begin
+      if (p == lead) set_skew(p, 0, bits);
+      else if (p == lag) set_skew(p, lag_clocks, bits);
+      else set_skew(p, rng.range(1, lag_clocks % period_words() - 1), rng.range(0, LANE_BITS - 1));
+    end
+    start(settings);
+    if (aligns) begin
+      align_and_pairs(20);
+      require(model_get("skew", lag) == lag_clocks,
+              $sformatf("model gives lane %0d a skew of %0d clocks", lag, model_get("skew", lag)));
+      check_status();
+      final_checks();
+      pass(20);
+    end else begin
+      run_for(8 * period_words() + 400);
+      check_status();
+      final_checks();
+      run_for(2 * period_words());
+      check_counters();
+      require(model_get("skew_errors") >= 3, $sformatf("%0d skew errors", model_get("skew_errors")));
+      require(model_get("alignments") == 0 && board.pairs == 0, "aligned with the skew out of range");
+      pass(0);
+    end
+  endtask
+
+  task test_skew_period();
+    settings.am_period = pick_period(int'(seed) - 1);
+    skew_limit(period_words() + rng.range(5, SKEW_WORDS - 6), 0);
+  endtask
+
+  // ==========================================================================
+  // Valid gaps and full rate
+  // ==========================================================================
+  task test_gaps(int period, int clocks);
+    random_lanes(SKEW_WORDS - 4, physical);
+    for (int p = 0; p < LANES; p++) begin
+      model_set("gap_period", p, period < 0 ? rng.range(40, 300) : period);
+      model_set("gap_phase", p, p * (period < 0 ? 13 : period / LANES) + rng.range(0, 20));
+    end
+    model_set("errors_max", 0, 6);
+    start(settings);
+    align_and_pairs(4);
+    run_for(clocks);
+    final_checks();
+    require(model_get("align_losses") == 0 && model_get("alignments") == 1, "alignment lost under gaps");
+    pass(clocks / (2 * PAIR_WORDS));
+  endtask
+
+  task test_latency();
+    int spacing_low;
+    int spacing_high;
+    real average;
+    int n;
+    random_lanes(SKEW_WORDS - 1, physical);
+    start(settings);
+    align_and_pairs(80);
+    settle();
+    n = board.latency.size();
+    require(n >= 80, "too few pairs");
+    foreach (board.latency[i]) begin
+      require(board.latency[i] == board.latency[0],
+              $sformatf("pair %0d latency %0d, the first %0d", i, board.latency[i], board.latency[0]));
+    end
+    require(board.latency[0] > DECODE_LATENCY && board.latency[0] <= LATENCY_LIMIT,
+            $sformatf("latency %0d from the last lane word, DECODE_LATENCY %0d", board.latency[0],
+                      DECODE_LATENCY));
+    note($sformatf("lane word to last output word %0d clocks, %0d of them before the decoder",
+                   board.latency[0], board.latency[0] - DECODE_LATENCY));
+    spacing_low  = LANE_PAIR_BITS * LANES / (LANES * LANE_BITS);
+    spacing_high = spacing_low + 1;
+    for (int i = 1; i < board.first_edges.size(); i++) begin
+      int spacing;
+      spacing = board.first_edges[i] - board.first_edges[i-1];
+      require(spacing == spacing_low || spacing == spacing_high,
+              $sformatf("pairs %0d and %0d start %0d clocks apart", i - 1, i, spacing));
+    end
+    average = real'(board.first_edges[$] - board.first_edges[0]) / real'(board.first_edges.size() - 1);
+    require(average > real'(PAIR_BITS) / real'(LANES * LANE_BITS) - 0.1 &&
+            average < real'(PAIR_BITS) / real'(LANES * LANE_BITS) + 0.1,
+            $sformatf("pairs every %.3f clocks", average));
+    final_checks();
+    pass(80);
+  endtask
+
+  // ==========================================================================
+  // Markers
+  // ==========================================================================
+  // Lane p of seed s keeps its markers at offsets of residue 4 (s - 1) + p
+  // modulo 32, and the period moves them through all eight
+  task test_marker_offsets();
+    random_lanes(0, physical);
+    for (int p = 0; p < LANES; p++) begin
+      int residue;
+      residue = (4 * (int'(seed) - 1) + p) % 32;
+      set_skew(p, rng.range(0, 60), residue + 32 * rng.range(0, 7));
+    end
+    start(settings);
+    align_and_pairs(4);
+    run_for(10 * period_words());
+    for (int p = 0; p < LANES; p++) begin
+      require(model_get("offsets", p) == LANE_BITS / 32,
+              $sformatf("lane %0d checked at %0d offsets", p, model_get("offsets", p)));
+    end
+    final_checks();
+    pass(60);
+  endtask
+
+  task test_sync_in_data();
+    int first_lane;
+    int other_lane;
+    random_lanes(SKEW_WORDS - 1, physical);
+    first_lane = rng.range(0, LANES - 1);
+    other_lane = (first_lane + 1) % LANES;
+    model_add("plant", 1, first_lane, 10, rng.range(0, LANES - 1) + 256 * rng.range(0, 15));
+    model_add("plant", 1, other_lane, 20, -1);
+    model_add("plant", 2, other_lane, 40, other_lane + 256 * rng.range(0, 15));
+    model_add("plant", marker_pair(6) + 4, rng.range(0, LANES - 1), 30, rng.range(0, LANES - 1));
+    start(settings);
+    align_and_pairs(30);
+    final_checks();
+    pass(30);
+  endtask
+
+  task test_marker_errors();
+    fr_fec_tb_settings_t s;
+    int lane;
+    int base;
+    s = settings;
+    s.tolerance = (int'(seed) - 1) % 5;
+    lane = lagging_lanes(40 + rng.range(0, 40), 40);
+    base = 6;
+    begin
+      int logical;
+      logical = -1;
+      for (int l = 0; l < LANES; l++) if (physical[l] == lane) logical = l;
+      model_add("marker_bits", marker_pair(base), logical, s.tolerance);
+      model_add("marker_bits", marker_pair(base + 1), logical, s.tolerance + 1);
+      model_add("marker_bits", marker_pair(base + 2), logical, s.tolerance);
+      for (int i = base + 3; i < base + 3 + s.loss; i++) model_add("marker_bits", marker_pair(i), logical, s.tolerance + 1);
+      model_add("marker_bits", marker_pair(base + 5 + s.loss), logical, s.tolerance + 1 + rng.range(0, 3));
+    end
+    start(s);
+    align_and_pairs(4);
+    while (model_get("alignments") < 2) begin
+      @(cycle_done);
+      if (edge_count > 40 * period_words() + 2000) break;
+    end
+    require(model_get("alignments") >= 2, "no second alignment after the lock loss");
+    wait_pairs(board.pairs + 20, 2000);
+    final_checks();
+    pass(40);
+  endtask
+
+  // A physical lane loses or gains two bits between markers
+  task test_bit_slip();
+    fr_fec_tb_settings_t s;
+    int lane;
+    int slip_lead;
+    int bits;
+    int lag_words;
+    s = settings;
+    s.run = int'(seed) % 2 ? 8 : 0;
+    slip_lead = int'(seed) % 2 ? 3 : 12;
+    bits = ((int'(seed) - 1) / 2) % 2 ? 2 : -2;
+    lag_words = 40 + rng.range(0, 40);
+    lane = lagging_lanes(lag_words, 40);
+    set_skew(lane, lag_words, rng.range(0, 7) * 32 + rng.range(4, 27));
+    model_add("slip", lane, marker_pair(6) - slip_lead, rng.range(1, 100), bits);
+    start(s);
+    align_and_pairs(4);
+    while (model_get("alignments") < 2) begin
+      @(cycle_done);
+      if (edge_count > 40 * period_words() + 2000) break;
+    end
+    require(model_get("alignments") >= 2, "no second alignment after the slip");
+    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses", model_get("align_losses")));
+    wait_pairs(board.pairs + 20, 2000);
+    final_checks();
+    pass(40);
+  endtask
+
+  task lane_fault(int run_setting, int first, int last);
+    fr_fec_tb_settings_t s;
+    int lane;
+    int logical;
+    s = settings;
+    s.run = run_setting;
+    lane = lagging_lanes(20 + rng.range(0, 20), 20);
+    for (int l = 0; l < LANES; l++) if (physical[l] == lane) logical = l;
+    model_add("corrupt", logical, first, last);
+    start(s);
+    align_and_pairs(4);
+    while (model_get("alignments") < 2) begin
+      @(cycle_done);
+      if (edge_count > 40 * period_words() + 2000) break;
+    end
+    require(model_get("alignments") >= 2, "no second alignment after the lane fault");
+    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses", model_get("align_losses")));
+    wait_pairs(board.pairs + 20, 2000);
+    final_checks();
+    pass(40);
+  endtask
+
+  // With the run check off, the corrupted lane loses lock after LOSS bad
+  // markers
+  task test_lane_unlock();
+    lane_fault(0, marker_pair(6) - 1, marker_pair(6 + settings.loss - 1) + 2);
+  endtask
+
+  // The run of pairs with both codewords uncorrectable completes three
+  // pairs after a marker pair
+  task test_uncorrectable_run();
+    int runs[4];
+    int run_setting;
+    runs = '{1, 2, 5, 8};
+    run_setting = runs[(int'(seed) - 1) % 4];
+    lane_fault(run_setting, marker_pair(6) + 2 - run_setting + 1, marker_pair(6) + 4);
+  endtask
+
+  // Markers carry a wrong lane number until a later pair
+  task test_lane_map();
+    int fixed;
+    int logical;
+    int order[$];
+    for (int l = 0; l < LANES; l++) order.push_back(l);
+    rng.shuffle(order);
+    foreach (order[p]) begin
+      model_set("perm", p, order[p]);
+      physical[order[p]] = p;
+    end
+    logical = rng.range(0, LANES - 1);
+    fixed = physical[logical];
+    for (int p = 0; p < LANES; p++) begin
+      if (p == fixed) set_skew(p, rng.range(0, 5), rng.range(0, LANE_BITS - 1));
+      else set_skew(p, rng.range(36, SKEW_WORDS - 1), rng.range(0, LANE_BITS - 1));
+    end
+    if (seed % 2) model_add("label", logical, LANES + rng.range(0, 200), marker_pair(8));
+    else model_add("label", logical, (logical + 1 + rng.range(0, LANES - 2)) % LANES, marker_pair(8));
+    start(settings);
+    run_for(5 * period_words());
+    wait_quiet(4, 1000);
+    check_status();
+    check_counters();
+    require(model_get("alignments") == 0 && board.pairs == 0, "aligned with a wrong lane map");
+    wait_aligned(14 * period_words());
+    wait_pairs(board.pairs + 20, 1200);
+    final_checks();
+    pass(20);
+  endtask
+
+  // The lagging lane stalls right after a marker until the FIFO of the
+  // leading lane overflows, then the other lanes stall as long
+  task test_overflow();
+    int lane;
+    int held;
+    int stall;
+    int since;
+    int relative;
+    lane = lagging_lanes(30 + rng.range(0, 30), 30);
+    start(settings);
+    align_and_pairs(6);
+    since = model_get("marked_edge", lane);
+    while (model_get("marked_edge", lane) == since) @(cycle_done);
+    held = 0;
+    for (int p = 0; p < LANES; p++) if (model_get("held", p) > held) held = model_get("held", p);
+    stall = FIFO_DEPTH - held + 12;
+    relative = edge_count + 2 - model_get("start_edge");
+    model_add("stall", lane, relative, stall);
+    cycles(stall + 2 * LANE_GUARD);
+    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses", model_get("align_losses")));
+    relative = edge_count + 2 - model_get("start_edge");
+    for (int p = 0; p < LANES; p++) if (p != lane) model_add("stall", p, relative, stall);
+    while (model_get("alignments") < 2) begin
+      @(cycle_done);
+      if (edge_count > 40 * period_words() + 2000) break;
+    end
+    require(model_get("alignments") >= 2, "no second alignment after the overflow");
+    wait_pairs(board.pairs + 20, 2000);
+    final_checks();
+    pass(30);
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  task run();
+    case (test_name)
+      "fec_smoke":              test_smoke();
+      "fec_random_errors":      test_random_errors();
+      "fec_many_errors":        test_many_errors();
+      "fec_burst":              test_burst();
+      "fec_syndrome_degree":    test_syndrome_degree();
+      "fec_mode_switch":        test_mode_switch();
+      "fec_registers":          test_registers();
+      "fec_counters":           test_counters();
+      "fec_saturation":         test_saturation();
+      "fec_rst_n":              test_rst_n();
+      "fec_dp_reset":           test_dp_reset();
+      "fec_restart":            test_restart();
+      "fec_skew_random":        test_skew_random();
+      "fec_skew_max":           skew_limit(SKEW_WORDS, 1);
+      "fec_skew_over":          skew_limit(SKEW_WORDS + 1, 0);
+      "fec_skew_period":        test_skew_period();
+      "fec_gaps_long":          test_gaps(5000, 24000);
+      "fec_gaps_dense":         test_gaps(-1, 4000);
+      "fec_latency":            test_latency();
+      "fec_marker_offsets":     test_marker_offsets();
+      "fec_sync_in_data":       test_sync_in_data();
+      "fec_marker_errors":      test_marker_errors();
+      "fec_bit_slip":           test_bit_slip();
+      "fec_lane_unlock":        test_lane_unlock();
+      "fec_uncorrectable_run":  test_uncorrectable_run();
+      "fec_lane_map":           test_lane_map();
+      "fec_overflow":           test_overflow();
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+        pass(0);
+      end
+    endcase
+  endtask
+endclass
