@@ -126,6 +126,7 @@ typedef struct {
   int tag_offset;
   int tag_count;
   long marked_edge;
+  int near_overflow;
   uint32_t offsets_seen[8];
 } fec_lane_t;
 

@@ -583,10 +583,11 @@ static void lane_accept(fec_model_t *m, int p, const uint64_t *bits, long stream
   if (m->reading && m->align_state == ALIGN_ALIGNED) {
     long held = w - (m->read_base[p] + m->reads);
     if (held >= FEC_FIFO_DEPTH) {
+      for (int q = 0; q < m->lanes; q++) m->lane[q].near_overflow = 0;
       end_alignment(m, 1, m->edge - 2 * LANE_GUARD, m->edge + LANE_GUARD, m->edge - LANE_GUARD,
                     m->edge + LANE_GUARD);
     } else if (held >= FEC_FIFO_DEPTH - LANE_GUARD) {
-      undecidable(m, "a lane FIFO fills inside the guard of overflow");
+      lane->near_overflow = 1;
     }
   }
   lock_step(m, p, w);
@@ -606,6 +607,25 @@ static uint32_t lane_status_value(const fec_model_t *m, int p, uint32_t *unknown
   uint32_t number = lane->state == LOCK_SEARCH ? 0 : (uint32_t)lane->lane_number;
   *unknown = m->skew_known ? 0 : 0x7Fu << 16;
   return (uint32_t)lane->state | number << 8 | (uint32_t)(m->skew[p] & 0x7F) << 16;
+}
+
+/* The block reads later than the model by up to the guard, so a FIFO that
+ * peaks inside the guard below overflow may or may not overflow there */
+static void overflow_guard(fec_model_t *m) {
+  for (int p = 0; p < m->lanes; p++) {
+    fec_lane_t *lane = &m->lane[p];
+    long held;
+    if (!lane->near_overflow) continue;
+    if (!m->reading || m->align_state != ALIGN_ALIGNED) {
+      lane->near_overflow = 0;
+      continue;
+    }
+    held = lane->accepted - 1 - (m->read_base[p] + m->reads);
+    if (held < FEC_FIFO_DEPTH - LANE_GUARD) {
+      lane->near_overflow = 0;
+      undecidable(m, "a lane FIFO peaks inside the guard of overflow");
+    }
+  }
 }
 
 static void status_update(fec_model_t *m) {
@@ -992,6 +1012,7 @@ void block_edge(fec_model_t *m, int rst_n) {
   if (lanes_active) {
     align_step(m);
     read_step(m);
+    overflow_guard(m);
   }
   status_update(m);
   tx_step(m);

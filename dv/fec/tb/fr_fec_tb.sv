@@ -67,23 +67,32 @@ module fr_fec_tb;
 
   // Idle cycles carry random address and data, which the block must ignore
   function automatic void drive_apb();
+    fr_apb_req_t request;
+    data_t       data;
+    data = env.rng.next32();
+    if (apb_phase != APB_IDLE && apb_active.write) data = apb_active.wdata;
     if (apb_phase == APB_IDLE) begin
-      apb_req.psel    = 1'b0;
-      apb_req.penable = 1'b0;
-      apb_req.pwrite  = env.rng.chance(50);
-      apb_req.paddr   = APB_ADDR_W'(env.rng.next32());
-      apb_req.pwdata  = env.rng.next32();
-      apb_req.pstrb   = 4'(env.rng.next32());
-      apb_req.pprot   = 3'(env.rng.next32());
+      request = '{
+          paddr: APB_ADDR_W'(env.rng.range(0, (1 << APB_ADDR_W) - 1)),
+          psel: 1'b0,
+          penable: 1'b0,
+          pwrite: env.rng.chance(50),
+          pwdata: data,
+          pstrb: 4'(env.rng.range(0, 15)),
+          pprot: 3'(env.rng.range(0, 7))
+      };
     end else begin
-      apb_req.psel    = 1'b1;
-      apb_req.penable = apb_phase == APB_ACCESS;
-      apb_req.pwrite  = apb_active.write;
-      apb_req.paddr   = apb_active.addr;
-      apb_req.pwdata  = apb_active.write ? apb_active.wdata : env.rng.next32();
-      apb_req.pstrb   = apb_active.strb;
-      apb_req.pprot   = apb_active.prot;
+      request = '{
+          paddr: apb_active.addr,
+          psel: 1'b1,
+          penable: apb_phase == APB_ACCESS,
+          pwrite: apb_active.write,
+          pwdata: data,
+          pstrb: apb_active.strb,
+          pprot: apb_active.prot
+      };
     end
+    apb_req = request;
   endfunction
 
   // A transfer with a landing edge starts its setup phase one edge before
@@ -202,7 +211,8 @@ module fr_fec_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fec_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     env       = new(test_name, seed);
-    env.trace = $test$plusargs("trace");
+    env.trace       = $test$plusargs("trace");
+    env.board.trace = env.trace;
     fork
       cycle_loop();
     join_none

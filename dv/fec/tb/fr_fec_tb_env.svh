@@ -102,10 +102,14 @@ class fr_fec_tb_env;
     repeat (count) @(cycle_done);
   endtask
 
+  // Values are drawn inside their range before narrowing, because a cast
+  // handed straight to an argument keeps its upper bits in this simulator
   function fr_fec_tb_apb_item post(bit write, addr_t addr, data_t data, strb_t strb = 4'hF,
                                    int land_edge = 0);
     fr_fec_tb_apb_item item;
-    item = new(write, addr, data, strb, 3'(rng.next32()), land_edge);
+    logic [2:0] prot;
+    prot = 3'(rng.range(0, 7));
+    item = new(write, addr, data, strb, prot, land_edge);
     apb_queue.push_back(item);
     return item;
   endfunction

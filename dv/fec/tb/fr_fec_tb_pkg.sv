@@ -264,6 +264,7 @@ package fr_fec_tb_pkg;
   class fr_fec_tb_scoreboard;
     chandle model;
     string  errors[$];
+    bit     trace;
 
     // Pair being presented
     int     words;
@@ -419,6 +420,7 @@ package fr_fec_tb_pkg;
       end
       marker_pairs += fec_model_pair_info(model, found, "marker");
       fec_model_accept(model, found, edge_at);
+      if (trace) $display("edge %0d: pair %0d first word, flags %b, marker %b", edge_at, pair_id, expected_flags, marker);
       in_pair    = 1'b1;
       words      = 0;
       first_edge = edge_at;

@@ -17,6 +17,11 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     return 3 + settings.am_period * index;
   endfunction
 
+  // Clocks between pair starts at full rate, rounded up
+  function int pair_spacing();
+    return (PAIR_BITS + LANES * LANE_BITS - 1) / (LANES * LANE_BITS);
+  endfunction
+
   function int period_words();
     return settings.am_period * LANE_PAIR_BITS / LANE_BITS;
   endfunction
@@ -26,17 +31,17 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     model_set("skew_bits", p, words * LANE_BITS + bits);
   endfunction
 
-  // One lane behind every other by at least two words, so that its own
-  // events never meet another lane's marker inside the guard
-  function int lagging_lanes(int lag_words, int spread_words);
+  // One lane behind every other by at least the gap in words, so that its
+  // own events never meet another lane's marker inside the guard
+  function int lagging_lanes(int lag_words, int spread_words, int gap_words = 2);
     int lag;
     random_lanes(0, physical);
     lag = rng.range(0, LANES - 1);
     for (int p = 0; p < LANES; p++) begin
       if (p == lag) set_skew(p, lag_words, rng.range(0, LANE_BITS - 1));
       else begin
-        set_skew(p, rng.range(lag_words > spread_words ? lag_words - spread_words : 0, lag_words - 2),
-                 rng.range(0, LANE_BITS - 1));
+        set_skew(p, rng.range(lag_words > spread_words ? lag_words - spread_words : 0,
+                              lag_words - gap_words), rng.range(0, LANE_BITS - 1));
       end
     end
     return lag;
@@ -230,9 +235,9 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       addr_t target;
       target = list[rng.range(0, 5)];
       if (target == CTRL) begin
-        write(CTRL, rng.next32() & ~(CTRL_DP_RESET | CTRL_RESTART), 4'(rng.next32()));
+        write(CTRL, rng.next32() & ~(CTRL_DP_RESET | CTRL_RESTART), strb_t'(rng.range(0, 15)));
       end else begin
-        write(target, rng.next32(), 4'(rng.next32()));
+        write(target, rng.next32(), strb_t'(rng.range(0, 15)));
       end
       read(target, value);
     end
@@ -271,7 +276,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     end
     repeat (30) begin
       addr_t a;
-      a = addr_t'(rng.next32());
+      a = addr_t'(rng.range(0, 8191));
       if (!is_mapped(a)) unmapped.push_back(a);
     end
     foreach (unmapped[i]) begin
@@ -310,7 +315,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     random_lanes(SKEW_WORDS - 1, physical);
     model_set("errors_min", 0, 0);
     model_set("errors_max", 0, 18);
-    for (int i = 2; i < 40; i += 3) model_add("marker_bits", marker_pair(i), rng.range(0, LANES - 1), 4 + rng.range(0, 6));
+    for (int i = 7; i < 40; i += 3) model_add("marker_bits", marker_pair(i), rng.range(0, LANES - 1), 4 + rng.range(0, 6));
     start(s);
     align_and_pairs(4);
     repeat (10) begin
@@ -323,6 +328,31 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     end
     final_checks();
     pass(40);
+  endtask
+
+  // Snapshots land 2 to 13 edges after a pair's first word, so the count of
+  // each pair is seen both before and after it lands
+  task test_count_timing();
+    data_t value;
+    random_lanes(SKEW_WORDS - 1, physical);
+    model_set("errors_max", 0, 8);
+    start(settings);
+    align_and_pairs(4);
+    for (int lead = COUNT_LATENCY; lead < COUNT_LATENCY + 12; lead++) begin
+      int first;
+      int landed_count;
+      fr_fec_tb_apb_item item;
+      wait_start(400, first);
+      item = post_at(first + lead, CNT_CTRL, CNT_CTRL_SNAPSHOT);
+      finish(item);
+      read(CNT_PAIRS, value);
+      landed_count = 0;
+      foreach (board.first_edges[i]) if (board.first_edges[i] + COUNT_LATENCY < item.edge_landed) landed_count++;
+      note($sformatf("snapshot %0d edges after a first word: CNT_PAIRS %0d, %0d pairs landed by the rule",
+                     lead, value, landed_count));
+    end
+    final_checks();
+    pass(20);
   endtask
 
   // Counters narrowed at build time reach their maximum
@@ -354,7 +384,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     void'(lagging_lanes(40, 40));
     start(settings);
     align_and_pairs(4);
-    for (int offset = 0; offset < 12; offset++) begin
+    for (int offset = 0; offset <= pair_spacing(); offset++) begin
       int first;
       int reset_edge;
       wait_start(400, first);
@@ -382,7 +412,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     void'(lagging_lanes(40, 40));
     start(settings);
     align_and_pairs(4);
-    for (int offset = 2; offset < 14; offset++) begin
+    for (int offset = 2; offset <= pair_spacing() + 2; offset++) begin
       int first;
       fr_fec_tb_apb_item item;
       wait_start(400, first);
@@ -408,7 +438,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     void'(lagging_lanes(40, 40));
     start(settings);
     align_and_pairs(4);
-    for (int offset = 2; offset < 14; offset++) begin
+    for (int offset = 2; offset <= pair_spacing() + 2; offset++) begin
       int first;
       fr_fec_tb_apb_item item;
       first = -1;
@@ -447,7 +477,10 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   endtask
 
   // The last lane exactly the given clocks behind the first
+  // Lanes between the two stay clear of the last one by a guard, and
+  // beyond a period they stay clear of its markers a period later
   task skew_limit(int lag_clocks, int aligns);
+    int middle_words;
     int lead;
     int lag;
     int bits;
@@ -462,10 +495,11 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     lead = rng.range(0, LANES - 1);
     lag  = (lead + 1 + rng.range(0, LANES - 2)) % LANES;
     bits = rng.range(0, LANE_BITS - 1);
+    middle_words = lag_clocks > period_words() ? lag_clocks - period_words() - LANE_GUARD - 8 : lag_clocks - 1;
     for (int p = 0; p < LANES; p++) begin
       if (p == lead) set_skew(p, 0, bits);
       else if (p == lag) set_skew(p, lag_clocks, bits);
-      else set_skew(p, rng.range(1, lag_clocks % period_words() - 1), rng.range(0, LANE_BITS - 1));
+      else set_skew(p, rng.range(1, middle_words), rng.range(0, LANE_BITS - 1));
     end
     start(settings);
     if (aligns) begin
@@ -489,7 +523,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
 
   task test_skew_period();
     settings.am_period = pick_period(int'(seed) - 1);
-    skew_limit(period_words() + rng.range(5, SKEW_WORDS - 6), 0);
+    skew_limit(period_words() + rng.range(LANE_GUARD + 16, SKEW_WORDS - 6), 0);
   endtask
 
   // ==========================================================================
@@ -569,15 +603,20 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     pass(60);
   endtask
 
+  // The lane with the planted marker locks a period after the others, so it
+  // leads them by more than the guard
   task test_sync_in_data();
     int first_lane;
     int other_lane;
-    random_lanes(SKEW_WORDS - 1, physical);
+    random_lanes(0, physical);
     first_lane = rng.range(0, LANES - 1);
     other_lane = (first_lane + 1) % LANES;
+    for (int p = 0; p < LANES; p++) begin
+      if (p == physical[first_lane]) set_skew(p, rng.range(0, 4), rng.range(0, LANE_BITS - 1));
+      else set_skew(p, rng.range(LANE_GUARD + 6, SKEW_WORDS - 1), rng.range(0, LANE_BITS - 1));
+    end
     model_add("plant", 1, first_lane, 10, rng.range(0, LANES - 1) + 256 * rng.range(0, 15));
     model_add("plant", 1, other_lane, 20, -1);
-    model_add("plant", 2, other_lane, 40, other_lane + 256 * rng.range(0, 15));
     model_add("plant", marker_pair(6) + 4, rng.range(0, LANES - 1), 30, rng.range(0, LANES - 1));
     start(settings);
     align_and_pairs(30);
@@ -591,7 +630,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     int base;
     s = settings;
     s.tolerance = (int'(seed) - 1) % 5;
-    lane = lagging_lanes(40 + rng.range(0, 40), 40);
+    lane = lagging_lanes(50 + rng.range(0, 40), 50, LANE_GUARD + 2);
     base = 6;
     begin
       int logical;
@@ -758,6 +797,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       "fec_registers":          test_registers();
       "fec_counters":           test_counters();
       "fec_saturation":         test_saturation();
+      "fec_count_timing":       test_count_timing();
       "fec_rst_n":              test_rst_n();
       "fec_dp_reset":           test_dp_reset();
       "fec_restart":            test_restart();

@@ -69,7 +69,7 @@ FEC_SEEDS := 1 2 3 4 5 6 7 8
 
 # Eight seeds each at four lanes
 FEC_TESTS_EIGHT := fec_random_errors fec_many_errors fec_burst fec_mode_switch \
-                   fec_registers fec_counters fec_rst_n fec_dp_reset fec_restart \
+                   fec_registers fec_counters fec_count_timing fec_rst_n fec_dp_reset fec_restart \
                    fec_skew_random fec_skew_max fec_skew_over fec_skew_period \
                    fec_marker_offsets fec_sync_in_data fec_marker_errors fec_bit_slip \
                    fec_lane_unlock fec_uncorrectable_run fec_lane_map fec_overflow \
