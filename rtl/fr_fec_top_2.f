@@ -20,11 +20,16 @@ rtl/fr_fec_regs.sv
 
 // Lane side
 rtl/fr_fec_lock.sv
+rtl/fr_fec_deskew_fifo.sv
+rtl/fr_fec_align_ctrl.sv
+rtl/fr_fec_deskew_shift.sv
+rtl/fr_fec_deskew_core.sv
 rtl/fr_fec_deskew.sv
 rtl/fr_fec_gearbox.sv
 
 // Decoder
 rtl/fr_fec_syndrome.sv
+rtl/fr_fec_kes_engine.sv
 rtl/fr_fec_kes.sv
 rtl/fr_fec_chien.sv
 rtl/fr_fec_correct.sv

@@ -8,7 +8,6 @@ FEC_SIZES   := 4 2
 FEC_BUILD   := $(BUILD)/fec
 FEC_LIST     = rtl/fr_fec_top_$(1).f
 FEC_WAIVE   := rtl/fr_fec_lint.vlt
-FEC_RESULTS := $(FEC_BUILD)/test/results
 
 .PHONY: fec-lint fec-elab fec-test fec-coverage fec-formal fec-mutants fec-model
 
@@ -52,73 +51,56 @@ fec-elab-%:
 # ----------------------------------------------------------------------------
 # Verification steps
 # ----------------------------------------------------------------------------
-# The verification folders add the targets of their steps to these lists.
-# Top-level tests go to FEC_TB_TESTS and unit testbenches to FEC_UNIT_TESTS,
-# and a test records its result with FEC_RUN. A list left empty fails its
-# step.
-FEC_TB_TESTS       :=
-FEC_UNIT_TESTS     :=
+# Each verification folder defines its steps as targets of their own and adds
+# their names to these lists. A step with nothing in its list fails.
+FEC_TEST_STEPS     :=
 FEC_COVERAGE_STEPS :=
 FEC_FORMAL_STEPS   :=
 FEC_MUTANT_STEPS   :=
 FEC_MODEL_STEPS    :=
 
 # $(call FEC_RUN,LABEL,LINE,COMMAND): runs the command into its own log and
-# records the label with its result. A run passes when the command exits 0
-# and a line of its log begins with LINE.
-FEC_RUN = mkdir -p $(FEC_BUILD)/test; \
-          log=$(FEC_BUILD)/test/$(subst /,_,$(subst :,_,$(1))).log; \
+# records the label with its result in FEC_STEP_RESULTS. A run passes when
+# the command exits 0 and a line of its log begins with LINE.
+FEC_STEP_DIR     := $(FEC_BUILD)/step
+FEC_STEP_RESULTS := $(FEC_STEP_DIR)/results
+
+FEC_RUN = mkdir -p $(FEC_STEP_DIR); \
+          log=$(FEC_STEP_DIR)/$(subst /,_,$(subst :,_,$(1))).log; \
           if $(3) > $$log 2>&1 && grep -q '^$(2)' $$log; then \
-            echo "$(1) pass" >> $(FEC_RESULTS); echo "  $(1) pass"; \
+            echo "$(1) pass" >> $(FEC_STEP_RESULTS); echo "  $(1) pass"; \
           else \
-            echo "$(1) fail" >> $(FEC_RESULTS); echo "  $(1) FAILED, see $$log"; exit 1; \
+            echo "$(1) fail" >> $(FEC_STEP_RESULTS); echo "  $(1) FAILED, see $$log"; exit 1; \
           fi
 
 -include dv/fec/tb/tests.mk
 -include dv/fec/unit/unit.mk
-include dv/fec/unit/regs/regs.mk
+-include dv/fec/unit/regs/regs.mk
 -include dv/fec/formal/formal.mk
+-include dv/fec/cover/cover.mk
 -include dv/fec/mutants/mutants.mk
 -include dv/fec/murphi/murphi.mk
 
-# A step with nothing to run fails, and a missing test list counts as a
-# failed test
-fec-missing-%:
-	@echo "error: no FEC $(subst -, ,$*) to run" >&2
-	@exit 1
+# $(call FEC_SEQUENCE,NAME,STEPS): runs the steps one after another, each
+# with the full job count, and fails when any fails or there is none
+FEC_SEQUENCE = status=0; \
+               for step in $(2); do \
+                 $(MAKE) --no-print-directory $$step || status=1; \
+               done; \
+               if [ -z "$(strip $(2))" ]; then echo "error: no FEC $(1) to run" >&2; status=1; fi; \
+               exit $$status
 
-fec-test-missing-%:
-	@echo "missing/$* fail" >> $(FEC_RESULTS)
-	@echo "error: no FEC $(subst -, ,$*) to run" >&2
-	@exit 1
-
-FEC_STEPS = $(if $(strip $(1)),$(1),fec-$(3)missing-$(2))
-
-# ----------------------------------------------------------------------------
-# Tests
-# ----------------------------------------------------------------------------
 fec-test:
-	@rm -rf $(FEC_BUILD)/test; mkdir -p $(FEC_BUILD)/test; : > $(FEC_RESULTS)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) \
-	  $(call FEC_STEPS,$(FEC_TB_TESTS),top-level-tests,test-) \
-	  $(call FEC_STEPS,$(FEC_UNIT_TESTS),unit-tests,test-); \
-	status=$$?; \
-	passed=$$(grep -c ' pass$$' $(FEC_RESULTS)); \
-	failed=$$(grep -c ' fail$$' $(FEC_RESULTS)); \
-	echo "fec: $$passed passed, $$failed failed"; \
-	[ $$status -eq 0 ] && [ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+	@$(call FEC_SEQUENCE,tests,$(FEC_TEST_STEPS))
 
-# ----------------------------------------------------------------------------
-# Coverage, proofs, mutants and the protocol model
-# ----------------------------------------------------------------------------
 fec-coverage:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(call FEC_STEPS,$(FEC_COVERAGE_STEPS),coverage)
+	@$(call FEC_SEQUENCE,coverage,$(FEC_COVERAGE_STEPS))
 
 fec-formal:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(call FEC_STEPS,$(FEC_FORMAL_STEPS),proofs)
+	@$(call FEC_SEQUENCE,proofs,$(FEC_FORMAL_STEPS))
 
 fec-mutants:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(call FEC_STEPS,$(FEC_MUTANT_STEPS),mutants)
+	@$(call FEC_SEQUENCE,mutants,$(FEC_MUTANT_STEPS))
 
 fec-model:
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(call FEC_STEPS,$(FEC_MODEL_STEPS),model)
+	@$(call FEC_SEQUENCE,models,$(FEC_MODEL_STEPS))

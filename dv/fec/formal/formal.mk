@@ -10,6 +10,8 @@ SBY          ?= sby
 FEC_FORMAL    = $(BUILD)/fec/formal
 DESKEW_PROOF := dv/fec/formal/deskew
 
+FEC_FORMAL_STEPS += fec-formal-deskew
+
 .PHONY: fec-formal-deskew fec-formal-deskew-faults
 
 fec-formal-deskew:

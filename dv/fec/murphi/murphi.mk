@@ -15,9 +15,11 @@ MURPHI_DIR    := dv/fec/murphi
 MURPHI_BUILD   = $(BUILD)/fec/murphi
 MURPHI_MODELS := align_messages align_pipeline
 
-.PHONY: fec-model fec-model-faults
+FEC_MODEL_STEPS += fec-model-murphi
 
-fec-model: $(addprefix $(MURPHI_BUILD)/,$(addsuffix .log,$(MURPHI_MODELS)))
+.PHONY: fec-model-murphi fec-model-faults
+
+fec-model-murphi: $(addprefix $(MURPHI_BUILD)/,$(addsuffix .log,$(MURPHI_MODELS)))
 	@for model in $(MURPHI_MODELS); do \
 	  printf '  %-20s %s\n' $$model "$$(grep -h 'states, ' $(MURPHI_BUILD)/$$model.log)"; \
 	done

@@ -1,6 +1,6 @@
 # ============================================================================
 # tests.mk
-# FEC top-level testbench builds, runs and the fec-test step
+# FEC top-level testbench builds, runs and the fec-test-top step
 # ============================================================================
 
 FEC_MAKEFILE := $(firstword $(MAKEFILE_LIST))
@@ -11,7 +11,7 @@ FEC_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 VERILATOR     ?= verilator
 FEC_CC        ?= gcc
 FEC_CFLAGS    ?= -O2 -Wall
-FEC_JOBS      ?= 2
+FEC_JOBS      ?= $(JOBS)
 
 FEC_BUILD     ?= build/fec
 FEC_TEST_DIR  := $(FEC_BUILD)/test
@@ -153,22 +153,24 @@ $(FEC_TEST_DIR)/tb%.built: $(FEC_MODEL_LIB) $(FEC_TB_SRC)
 # ----------------------------------------------------------------------------
 # Step
 # ----------------------------------------------------------------------------
-.PHONY: fec-test fec-test-runs fec-test-build fec-test-summary $(FEC_RUN_TARGETS)
+FEC_TEST_STEPS += fec-test-top
+
+.PHONY: fec-test-top fec-test-top-runs fec-test-top-build fec-test-top-summary $(FEC_RUN_TARGETS)
 
 # Both builds first, then every run, at most FEC_JOBS at a time
-fec-test:
+fec-test-top:
 	@rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR); : > $(FEC_RESULTS)
-	@$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) -k -j $(FEC_JOBS) fec-test-runs; \
+	@$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) -k -j $(FEC_JOBS) fec-test-top-runs; \
 	status=$$?; \
-	$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) fec-test-summary && exit $$status
+	$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) fec-test-top-summary && exit $$status
 
-fec-test-build: $(foreach size,$(FEC_SIZES),$(call FEC_STAMP,$(size)))
+fec-test-top-build: $(foreach size,$(FEC_SIZES),$(call FEC_STAMP,$(size)))
 
-fec-test-runs: fec-test-build $(FEC_RUN_TARGETS)
+fec-test-top-runs: fec-test-top-build $(FEC_RUN_TARGETS)
 
 # A known failure matches its whole label. A run that left no result fails,
 # and so does a step in which nothing ran.
-fec-test-summary:
+fec-test-top-summary:
 	@passed=0; failed=0; blocking=0; seconds=0; \
 	for label in $(FEC_LABELS); do \
 	  if ! grep -q "^$$label " $(FEC_RESULTS); then \
@@ -188,5 +190,5 @@ fec-test-summary:
 	    else echo "FAILED: $$label"; blocking=$$((blocking + 1)); fi; \
 	  fi; \
 	done < $(FEC_RESULTS); \
-	echo "fec-test: $$passed passed, $$failed failed, $$seconds s of runs"; \
+	echo "fec top: $$passed passed, $$failed failed, $$seconds s of runs"; \
 	[ $$((passed + failed)) -gt 0 ] && [ $$blocking -eq 0 ]

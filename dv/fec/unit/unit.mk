@@ -133,6 +133,8 @@ $(eval $(call FEC_UNIT_RULE,fec_unit/sim/$(FEC_UNIT_SIM_RUN),,\
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
+FEC_TEST_STEPS += fec-test-unit
+
 .PHONY: fec-test-unit fec-test-unit-runs fec-test-unit-summary \
         $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
 

@@ -10,9 +10,22 @@ FEC_REGS_DIR      = $(FEC_BUILD)/unit_regs$(1)
 
 # Verilator runs both lane counts on two seeds, and the simulator runs the
 # product size in four states.
-FEC_UNIT_TESTS += $(foreach size,$(FEC_SIZES),\
-                    $(foreach seed,$(FEC_REGS_SEEDS),fec-unit-regs-$(size)-$(seed))) \
-                  fec-sim-regs-4-1
+FEC_REGS_RUNS := $(foreach size,$(FEC_SIZES),\
+                   $(foreach seed,$(FEC_REGS_SEEDS),fec-unit-regs-$(size)-$(seed))) \
+                 fec-sim-regs-4-1
+
+FEC_TEST_STEPS += fec-test-regs
+
+.PHONY: fec-test-regs
+
+fec-test-regs:
+	@rm -rf $(FEC_STEP_DIR); mkdir -p $(FEC_STEP_DIR); : > $(FEC_STEP_RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_REGS_RUNS); \
+	status=$$?; \
+	passed=$$(grep -c ' pass$$' $(FEC_STEP_RESULTS)); \
+	failed=$$(( $(words $(FEC_REGS_RUNS)) - passed )); \
+	echo "fec regs: $$passed passed, $$failed failed"; \
+	[ $$status -eq 0 ] && [ $$failed -eq 0 ]
 
 define FEC_REGS_RULES
 $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs: $(FEC_REGS_SOURCES) $(FEC_REGS_LIST) $(FEC_WAIVE)
