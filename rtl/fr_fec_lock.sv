@@ -271,6 +271,9 @@ module fr_fec_lock
   marker_t                               s1_difference;
   logic                                  s1_near;
 
+  // A search request drops the windows in flight, so the search starts with
+  // the window that forms at its own edge. A period taken at the same edge is
+  // then in place before the first marker is found.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid    <= 1'b0;
