@@ -13,7 +13,7 @@ module tb_deskew;
   typedef logic [LANE_BITS-1:0] word_t;
 
   logic                                        clk = 1'b0;
-  logic                                        rst_n = 1'b0;
+  logic                                        rst_n = 1'b1;
   fr_fec_cfg_t                                 cfg = CFG_RESET;
   logic                                        restart = 1'b0;
   logic                [LANES-1:0]             lane_valid = '0;
@@ -557,6 +557,10 @@ module tb_deskew;
     if (ends != 1) fail("run ended with the check off");
     finish_test("uncorrectable run");
   endtask
+
+  // Every asynchronous reset sees a falling edge before the first clock edge,
+  // also in a four-state simulator
+  initial #0.5 rst_n = 1'b0;
 
   initial begin
     int seed;
