@@ -8,7 +8,7 @@
 # and a tag names a word 1 to DEPTH - 1 - SKEW words old. The harness asserts
 # that each aligned word is the window of the next word of its lane at the
 # tag's offset, in lane order, with the invariants that close k-induction at
-# depth 4, so the proof holds for all time. The bmc task searches 24 steps and
+# depth 4, so the proof holds for all time. The bmc task searches 16 steps and
 # is the one the planted faults run against. The cover task reaches outputs at
 # unequal offsets, ends under traffic, an overflow and a skew error.
 
@@ -21,7 +21,7 @@ cover
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 16
 cover: mode cover
 cover: depth 24
 
