@@ -526,6 +526,50 @@ module tb_deskew;
     finish_test("stale tags after restart");
   endtask
 
+  // Waits for the tag that opens the first attempt, the leading lane's tag
+  // once every lane is locked
+  task automatic wait_attempt(output int lagging);
+    int leading;
+    leading = 0;
+    lagging = 0;
+    for (int p = 0; p < LANES; p++) begin
+      if (delay[p] < delay[leading]) leading = p;
+      if (delay[p] > delay[lagging]) lagging = p;
+    end
+    forever begin
+      bit all_locked;
+      all_locked = 1'b1;
+      for (int p = 0; p < LANES; p++) if (state[p] != LOCK_LOCKED) all_locked = 1'b0;
+      if (all_locked && tag[leading].valid) break;
+      tick();
+    end
+    run(10);
+  endtask
+
+  task automatic test_attempt_dropped(input bit by_restart);
+    int skews[LANES];
+    int lagging;
+    spread(60, skews);
+    start_test(skews, in_order);
+    wait_attempt(lagging);
+    if (by_restart) begin
+      restart = 1'b1;
+      tick();
+      restart = 1'b0;
+    end else begin
+      force_unlock[lagging] = 1'b1;
+    end
+    run(PERIOD / 2);
+    if (alignments != 0) fail("aligned on a dropped attempt");
+    if (skew_errors != 0 || losses != 0) begin
+      fail($sformatf("%0d skew errors, %0d losses on a dropped attempt", skew_errors, losses));
+    end
+    if (by_restart && searches != 1) fail($sformatf("%0d searches", searches));
+    wait_aligned(5 * PERIOD);
+    run(PERIOD);
+    finish_test(by_restart ? "restart during an attempt" : "unlock during an attempt");
+  endtask
+
   task automatic send_pairs(input int count, input logic bad);
     repeat (count) begin
       pair_valid = 1'b1;
@@ -580,6 +624,8 @@ module tb_deskew;
     test_unlock();
     test_overflow();
     test_restart();
+    test_attempt_dropped(1'b0);
+    test_attempt_dropped(1'b1);
     test_latency_limit();
     test_stale_tags();
     test_uncorrectable_run();
