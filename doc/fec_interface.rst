@@ -333,12 +333,12 @@ listed in the following table.
      - Counts modulo 4, ``CONFIRM`` 1, ``LOSS`` 2, two messages in flight a
        channel
      - 1,105,408
-     - 10 s on two threads
+     - 10 to 19 s on two threads
    * - Pipeline
      - FIFO of 4 words, ``SKEW_WORDS`` 1, period of 3 words, counts modulo 2,
        lanes up to 3 words apart
      - 412,408
-     - 124 s on two threads
+     - 124 to 192 s on two threads
 
 The models found the following, and each point is a rule of sections 5.2 and
 5.4.
