@@ -78,7 +78,7 @@ var
   taken     : array [lane_t] of tag_t;
 
 -- ----------------------------------------------------------------------------
--- Helpers
+-- Functions and procedures
 -- ----------------------------------------------------------------------------
 function map_valid() : boolean;
 begin
