@@ -285,7 +285,7 @@ module fr_fec_align_ctrl
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) !(start && failed));
 
-  a_end_only_aligned :
+  a_end_searches :
   assert property (@(posedge clk) disable iff (!rst_n) end_alignment |-> search);
 `endif
 
