@@ -108,6 +108,11 @@ module fr_fec_kes
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The syndrome unit sends at most one set a pair, and the turns rely on it
+  a_syndromes_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syndromes.valid |=> !syndromes.valid [* PAIR_WORDS - 1]);
+
   // Syndromes never reach an engine that is still working
   a_engine_free :
   assert property (@(posedge clk) disable iff (!rst_n) syndromes.valid |-> !busy[turn]);
@@ -115,8 +120,11 @@ module fr_fec_kes
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done));
 
-  // Syndromes of the edges before, bit n - 1 standing n edges back
-  logic [KES_LATENCY-1:0] syndrome_history;
+  // Syndromes of the edges before, bit n - 1 standing n edges back, with the
+  // turn and the nonzero flag of each edge
+  logic  [KES_LATENCY-1:0] syndrome_history;
+  turn_t [KES_LATENCY-1:0] turn_history;
+  logic  [KES_LATENCY-1:0] nonzero_history;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,6 +132,11 @@ module fr_fec_kes
     end else begin
       syndrome_history <= {syndrome_history[KES_LATENCY-2:0], syndromes.valid};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    turn_history    <= {turn_history[KES_LATENCY-2:0], turn};
+    nonzero_history <= {nonzero_history[KES_LATENCY-2:0], |syndromes.syndrome};
   end
 
   // Every key leaves exactly KES_LATENCY edges after its syndromes, and no
@@ -134,6 +147,16 @@ module fr_fec_kes
   a_no_extra_key :
   assert property (@(posedge clk) disable iff (!rst_n)
       key.valid |-> syndrome_history[KES_LATENCY-1]);
+
+  // Keys leave in arrival order, each from the engine that took its set and
+  // with the nonzero flag of that set
+  a_result_from_its_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syndrome_history[KES_LATENCY-2] |-> done == KES_ENGINES'(1) << turn_history[KES_LATENCY-2]);
+
+  a_key_of_its_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key.valid |-> key.nonzero == nonzero_history[KES_LATENCY-1]);
 
   a_turn_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(turn) < KES_ENGINES);
