@@ -384,3 +384,76 @@ changed rules against the requirements and the specification.
        ``tb_cdr_spec_close_lowered``, ``tb_cdr_spec_vote_off``,
        ``tb_cdr_spec_release`` and ``tb_cdr_spec_dp_reset`` against the
        testbench's reference of the specification
+
+5 Review of the FEC decoder plan
+================================
+
+The FEC decoder's plan was reviewed before design work by a reviewer who read
+only the requirements, the plan and the receiver's output port. Each finding
+below was worked through the plan, and the plan was changed. The table keeps
+each finding with the tests that cover it.
+
+.. list-table:: Findings of the FEC decoder review
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - With S0 = 1 and Sj = alpha^(100(j-1)) for j = 1 to 29, riBM returns a
+       lambda of degree 1 with register length 2, one root is found, one
+       symbol is changed and the result is not a codeword, with the flag low
+     - High
+     - A codeword is correctable only when L <= 15, deg lambda = L and the
+       root count is L, with L from riBM's step counter (section 6.1 of
+       ``doc/fec_interface.rst``)
+     - ``tb_fec_decoder`` ``short_locator`` (the F1 syndromes on A, B and
+       both, and other words with deg lambda below L) and ``count_high`` (16
+       to 40 errors against the distance rule), the core smoke bench, and
+       ``fec_syndrome_degree`` and ``fec_many_errors`` at the top level
+   * - F2
+     - The textbook Forney rule applied to riBM's evaluator gives a wrong
+       value at every error position
+     - High
+     - The extra X^30 factor is folded into the exponents of omega's Chien
+       registers
+     - ``tb_fec_decoder`` compares every error value of ``fr_fec_chien`` with
+       the injected values in every test (``count_low``, ``count_mixed``,
+       ``positions``, ``bursts``)
+   * - F3
+     - At four lanes, AM_PERIOD 19 and one lane 120 words late, alignment is
+       declared one marker period off and never ends
+     - High
+     - A marker count modulo 16 in every marker, alignment only on equal
+       counts, and an end of alignment after a programmable run of
+       uncorrectable pairs
+     - ``fec_skew_max``, ``fec_skew_over``, ``fec_skew_period`` and
+       ``fec_uncorrectable_run`` at the top level, the deskew unit testbench,
+       and the message model of ``make model``
+   * - F4
+     - An unlock, a datapath reset or ``rst_n`` in mid-pair either cuts the
+       pair being presented or drops whole pairs
+     - High
+     - At an end of alignment or ``RESTART`` only the pair being gathered is
+       discarded and whole pairs drain. A reset drops everything at once and
+       the pair being presented can end short (section 3)
+     - ``fec_restart``, ``fec_dp_reset`` and ``fec_rst_n`` at every word of a
+       pair, the gearbox unit testbench (ends of alignment after every word
+       index) and ``tb_fec_decoder`` ``discard`` and ``reset``
+   * - F5
+     - A bit slip is found only after ``MARKER.LOSS`` markers, so up to 57
+       pairs are decoded from a slipped lane
+     - Medium
+     - A marker that fails while its sync field shows 1 to 4 bits from its
+       expected place is a slip and ends alignment at once
+     - ``fec_bit_slip`` (a lane that loses two bits), and the lock unit
+       testbench (slips of 1, 2 and 4 bits both ways, across word edges)
+   * - F6
+     - A marker at offsets 176 to 255 ends beyond a 295-bit window
+     - Low
+     - Every marker check sees 375 bits of two valid words
+     - ``fec_marker_offsets`` and the lock unit testbench (markers at every
+       offset from 0 to 255, found in search and checked in place)

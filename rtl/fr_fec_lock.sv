@@ -65,14 +65,17 @@ module fr_fec_lock
   // --------------------------------------------------------------------------
   // Period
   // --------------------------------------------------------------------------
+  // The period is held while a marker is expected, because a RESTART takes
+  // new settings a few edges before its search command reaches the lane.
   distance_t period;
   distance_t period_less_word;
+  logic      armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period           <= '0;
       period_less_word <= '0;
-    end else begin
+    end else if (!armed) begin
       period           <= period_bits(cfg.am_period);
       period_less_word <= period - distance_t'(LANE_BITS);
     end
@@ -131,7 +134,6 @@ module fr_fec_lock
   // the expected marker. It is armed by a marker found in search and counts
   // down one word a window. Marks made before a reload or a return to search
   // are cleared in every stage, because they belong to an earlier count.
-  logic      armed;
   distance_t distance;
   logic      clear_marks;
   logic      marks;

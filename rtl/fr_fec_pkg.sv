@@ -11,6 +11,10 @@
 `define FR_FEC_SKEW_WORDS 96
 `endif
 
+`ifndef FR_FEC_COUNT_W
+`define FR_FEC_COUNT_W 32
+`endif
+
 package fr_fec_pkg;
 
   // --------------------------------------------------------------------------
@@ -22,6 +26,10 @@ package fr_fec_pkg;
   localparam int UNITS = SLICE_UNITS * LANES;
   localparam int SKEW_WORDS = `FR_FEC_SKEW_WORDS;
   localparam int FIFO_DEPTH = 128;
+
+  // Counter widths. A narrower build lets a test reach saturation.
+  localparam int COUNTER_W = `FR_FEC_COUNT_W;
+  localparam int BITS_COUNTER_W = COUNTER_W + 16;
 
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);

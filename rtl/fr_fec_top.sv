@@ -63,8 +63,10 @@ module fr_fec_top
   fr_fec_pair_event_t                          pair_event;
 
   fr_fec_regs #(
-      .req_t(req_t),
-      .rsp_t(rsp_t)
+      .req_t       (req_t),
+      .rsp_t       (rsp_t),
+      .COUNT_W     (COUNTER_W),
+      .BITS_COUNT_W(BITS_COUNTER_W)
   ) u_regs (
       .clk        (clk),
       .rst_n      (sys_rst_n),

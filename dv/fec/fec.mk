@@ -59,13 +59,13 @@ FEC_FORMAL_STEPS   :=
 FEC_MUTANT_STEPS   :=
 FEC_MODEL_STEPS    :=
 
-# $(call FEC_RUN,LABEL,LINE,COMMAND): runs the command into its own log and
+# $(call FEC_STEP_RUN,LABEL,LINE,COMMAND): runs the command into its own log and
 # records the label with its result in FEC_STEP_RESULTS. A run passes when
 # the command exits 0 and a line of its log begins with LINE.
 FEC_STEP_DIR     := $(FEC_BUILD)/step
 FEC_STEP_RESULTS := $(FEC_STEP_DIR)/results
 
-FEC_RUN = mkdir -p $(FEC_STEP_DIR); \
+FEC_STEP_RUN = mkdir -p $(FEC_STEP_DIR); \
           log=$(FEC_STEP_DIR)/$(subst /,_,$(subst :,_,$(1))).log; \
           if $(3) > $$log 2>&1 && grep -q '^$(2)' $$log; then \
             echo "$(1) pass" >> $(FEC_STEP_RESULTS); echo "  $(1) pass"; \
@@ -76,10 +76,17 @@ FEC_RUN = mkdir -p $(FEC_STEP_DIR); \
 -include dv/fec/tb/tests.mk
 -include dv/fec/unit/unit.mk
 -include dv/fec/unit/regs/regs.mk
+-include dv/fec/unit/lock/lock_unit.mk
+-include dv/fec/unit/gearbox/gearbox_unit.mk
+-include dv/fec/unit/deskew/deskew.mk
 -include dv/fec/formal/formal.mk
+-include dv/fec/formal/gearbox/gearbox.mk
 -include dv/fec/cover/cover.mk
 -include dv/fec/mutants/mutants.mk
 -include dv/fec/murphi/murphi.mk
+
+FEC_TEST_STEPS   += fec-test-lock fec-test-gearbox fec-unit-deskew
+FEC_FORMAL_STEPS += fec-formal-gearbox
 
 # $(call FEC_SEQUENCE,NAME,STEPS): runs the steps one after another, each
 # with the full job count, and fails when any fails or there is none

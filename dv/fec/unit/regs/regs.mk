@@ -39,7 +39,7 @@ $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs: $(FEC_REGS_SOURCES) $(FEC_REGS_LIST) $(F
 	fi
 
 fec-unit-regs-$(1)-%: $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs
-	@$$(call FEC_RUN,unit/regs$(1):$$*,PASS tb_fec_regs,\
+	@$$(call FEC_STEP_RUN,unit/regs$(1):$$*,PASS tb_fec_regs,\
 	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2)
 endef
 
@@ -47,5 +47,5 @@ $(foreach size,$(FEC_SIZES),$(eval $(call FEC_REGS_RULES,$(size))))
 
 fec-sim-regs-%:
 	@size=$(firstword $(subst -, ,$*)); seed=$(lastword $(subst -, ,$*)); \
-	$(call FEC_RUN,sim/regs$(subst -,:,$*),PASS tb_fec_regs,\
+	$(call FEC_STEP_RUN,sim/regs$(subst -,:,$*),PASS tb_fec_regs,\
 	  $(call SIM_UNIT,tb_fec_regs,$(FEC_REGS_LIST),,,FR_FEC_LANES=$$size,$$seed,+seed=$$seed))
