@@ -1032,10 +1032,11 @@ int block_mode(const fec_model_t *m, long first_edge) {
 }
 
 /* The pair at queue index i was presented from the given edge, and the pairs
- * before it were left out */
+ * before it were left out. Its counts land COUNT_LATENCY edges after its last
+ * word. */
 void block_accept(fec_model_t *m, int index, long first_edge) {
   const fec_pair_t *pair = queue_at(m, index);
-  long land = first_edge + COUNT_LATENCY;
+  long land = first_edge + m->pair_words - 1 + COUNT_LATENCY;
   int maybe = m->dp_reset_edge > 0 && land >= m->dp_reset_edge - 1 &&
               first_edge <= m->dp_reset_edge + DP_RESET_GUARD;
 
