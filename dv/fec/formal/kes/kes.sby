@@ -1,0 +1,53 @@
+# ============================================================================
+# kes.sby
+# Key equation engines take their turns at four and two lanes
+# ============================================================================
+
+# Reset, the syndromes and the arrival of each set are free at every step,
+# with sets at least PAIR_WORDS edges apart. Only the valid bits, the nonzero
+# flag and the engine counters reach the properties. The result multiplexer
+# carries the valid bit and the data in one cell, so splitcells cuts it by
+# bit, and opt_clean then drops the GF(2^10) datapath of the engines.
+#
+# k-induction closes at a depth of 17, one more than the key latency. The
+# base case runs to 28 steps at four lanes and 24 at two, far enough for the
+# first key of every engine, so a fault in the turns fails there with a
+# trace.
+#
+# The cover tasks show three keys at the closest spacing, every engine done,
+# keys of both flags and a key after a reset that cut a set short.
+
+[tasks]
+prove_4
+prove_2
+cover_4
+cover_2
+
+[options]
+prove_4: mode prove
+prove_4: depth 28
+prove_2: mode prove
+prove_2: depth 24
+cover_4: mode cover
+cover_4: depth 40
+cover_2: mode cover
+cover_2: depth 56
+
+[engines]
+smtbmc yices
+
+[script]
+prove_4: read_slang -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+prove_2: read_slang -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+cover_4: read_slang -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+cover_2: read_slang -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+prep -flatten -top kes_formal
+splitcells
+opt_clean
+
+[files]
+../../../../rtl/fr_fec_pkg.sv
+../../../../rtl/fr_fec_alpha.svh
+../../../../rtl/fr_fec_kes_engine.sv
+../../../../rtl/fr_fec_kes.sv
+kes_formal.sv
