@@ -1,0 +1,110 @@
+# ============================================================================
+# smoke.mk
+# Decoder core smoke test at four and two lanes
+# ============================================================================
+
+FEC_SMOKE_LIST      := dv/fec/unit/core_smoke/core_smoke.f
+FEC_SMOKE_SOURCES   := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(FEC_SMOKE_LIST)) rtl/fr_fec_alpha.svh
+FEC_SMOKE_SIZES     := 4 2
+FEC_SMOKE_SEEDS     := 1 2 3 4
+FEC_SMOKE_SIM_SEEDS := 1
+FEC_SMOKE_DIR        = $(BUILD)/fec/core_smoke$(1)
+FEC_SMOKE_COVER     := $(BUILD)/fec/coverage
+FEC_SMOKE_RESULTS   := $(BUILD)/fec/core_smoke.results
+FEC_SMOKE_RUNS      := $(foreach size,$(FEC_SMOKE_SIZES),$(foreach seed,$(FEC_SMOKE_SEEDS),\
+                         unit/core_smoke$(size):$(seed)) \
+                       $(foreach seed,$(FEC_SMOKE_SIM_SEEDS),sim/core_smoke$(size):$(seed)))
+FEC_SMOKE_TESTS     := $(foreach size,$(FEC_SMOKE_SIZES),\
+                         $(foreach seed,$(FEC_SMOKE_SEEDS),fec-smoke-$(size)-$(seed)) \
+                         $(foreach seed,$(FEC_SMOKE_SIM_SEEDS),fec-smoke-sim-$(size)-$(seed)))
+
+# Each run is also a unit test of the FEC test step
+FEC_UNIT_TESTS += $(FEC_SMOKE_TESTS)
+
+.PHONY: fec-test-smoke fec-smoke-summary $(FEC_SMOKE_TESTS)
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+define FEC_SMOKE_BUILD
+$(call FEC_SMOKE_DIR,$(1))/Vtb_core_smoke: $(FEC_SMOKE_SOURCES) $(FEC_SMOKE_LIST)
+	@mkdir -p $$(@D)
+	@if ! $(VERILATOR) --binary --timing --assert -Wno-fatal \
+	    --x-assign unique --x-initial unique --coverage-line --coverage-user \
+	    +define+FR_FEC_LANES=$(1) --top-module tb_core_smoke \
+	    -Mdir $$(@D) -o Vtb_core_smoke -f $(FEC_SMOKE_LIST) \
+	    $(call VERILATOR_OPT,$(UNIT_OPT)) > $$(@D)/build.log 2>&1; then \
+	  tail -20 $$(@D)/build.log; \
+	  exit 1; \
+	fi
+endef
+
+$(foreach size,$(FEC_SMOKE_SIZES),$(eval $(call FEC_SMOKE_BUILD,$(size))))
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# record LABEL LOG COMMAND..: a run passes when the command exits 0 and prints
+# the PASS line of the bench. The result goes to the results of this step,
+# and also to those of the FEC test step where that step runs it.
+FEC_SMOKE_RECORD = record() { \
+                     label=$$1; log=$$2; shift 2; \
+                     start=$$(date +%s); \
+                     if "$$@" > $$log 2>&1 && grep -q '^PASS tb_core_smoke' $$log; then \
+                       result=pass; \
+                     else \
+                       result=fail; \
+                     fi; \
+                     echo "$$label $$result" >> $(FEC_SMOKE_RESULTS); \
+                     $(if $(FEC_RESULTS),echo "$$label $$result" >> $(FEC_RESULTS);) \
+                     printf '  %-24s %-4s %5d s\n' $$label $$result $$(( $$(date +%s) - start )); \
+                     [ $$result = pass ]; \
+                   }
+
+# Verilator runs every seed from a random start state, each with its own
+# coverage data. The simulator runs the first seed of each size in four
+# states.
+define FEC_SMOKE_RUN
+fec-smoke-$(1)-$(2): $(call FEC_SMOKE_DIR,$(1))/Vtb_core_smoke
+	@mkdir -p $(FEC_SMOKE_COVER)
+	@$$(FEC_SMOKE_RECORD); record unit/core_smoke$(1):$(2) $(call FEC_SMOKE_DIR,$(1))/run_$(2).log \
+	  $$< +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(FEC_SMOKE_COVER)/core_smoke$(1)_$(2).dat
+endef
+
+define FEC_SMOKE_SIM_RUN
+fec-smoke-sim-$(1)-$(2):
+	@mkdir -p $(call FEC_SMOKE_DIR,$(1))
+	@$$(FEC_SMOKE_RECORD); record sim/core_smoke$(1):$(2) $(call FEC_SMOKE_DIR,$(1))/sim_$(2).log \
+	  $(call SIM_UNIT,tb_core_smoke,$(FEC_SMOKE_LIST),,,FR_FEC_LANES=$(1),$(2),+seed=$(2))
+endef
+
+$(foreach size,$(FEC_SMOKE_SIZES),$(foreach seed,$(FEC_SMOKE_SEEDS),\
+  $(eval $(call FEC_SMOKE_RUN,$(size),$(seed)))))
+$(foreach size,$(FEC_SMOKE_SIZES),$(foreach seed,$(FEC_SMOKE_SIM_SEEDS),\
+  $(eval $(call FEC_SMOKE_SIM_RUN,$(size),$(seed)))))
+
+# ----------------------------------------------------------------------------
+# Step
+# ----------------------------------------------------------------------------
+# A run that left no result counts as failed, and so does a step with no run.
+# The inner calls read the makefile that this one was read from.
+FEC_SMOKE_MAKE      = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
+fec-test-smoke:
+	@mkdir -p $(BUILD)/fec; rm -f $(FEC_SMOKE_RESULTS); touch $(FEC_SMOKE_RESULTS)
+	@$(FEC_SMOKE_MAKE) -k -j $(JOBS) $(FEC_SMOKE_TESTS); \
+	$(FEC_SMOKE_MAKE) fec-smoke-summary
+
+fec-smoke-summary:
+	@passed=0; failed=0; \
+	for label in $(FEC_SMOKE_RUNS); do \
+	  if grep -qx "$$label pass" $(FEC_SMOKE_RESULTS); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    echo "FAILED: $$label"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$passed -gt 0 ] && [ $$failed -eq 0 ]
