@@ -16,10 +16,10 @@ module fr_fec_chien
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // The scan register, the evaluation and the three Forney stages come ahead
+  // The scan register, the evaluation and the four Forney stages come ahead
   // of the error value delay. The root count leaves two edges after the scan
   // of the last word.
-  localparam int VALUE_STAGES = 5;
+  localparam int VALUE_STAGES = 6;
   localparam int ERROR_DELAY = ERROR_LATENCY - VALUE_STAGES;
   localparam int DECISION_DELAY = DECISION_LATENCY - (PAIR_WORDS + 2);
   localparam int UNIT_COUNT_W = $clog2(UNITS + 1);
@@ -243,46 +243,58 @@ module fr_fec_chien
   // Pass 2: Forney
   // --------------------------------------------------------------------------
   // The inverse is a^1022 by the chain a^3, a^15, a^255, a^511 and a last
-  // squaring, two multiplies to a stage. A repeated root has lambda_odd zero,
-  // whose inverse is zero.
-  localparam int FORNEY_STAGES = 3;
+  // squaring. The first stage takes two multiplies and every later stage one,
+  // because a^255 and a^511 in one stage missed the clock in synthesis. The
+  // last squaring goes with the product with omega. A repeated root has
+  // lambda_odd zero, whose inverse is zero.
+  localparam int FORNEY_STAGES = 4;
   localparam int SLOTS = FORNEY_STAGES + ERROR_DELAY;
 
-  logic                        slot_valid     [        SLOTS];
-  logic     [WORD_INDEX_W-1:0] slot_index     [        SLOTS];
-  symbols_t                    power_next;
-  symbols_t                    inverse_next;
+  logic                        slot_valid        [        SLOTS];
+  logic     [WORD_INDEX_W-1:0] slot_index        [        SLOTS];
+  symbols_t                    first_power_next;
+  symbols_t                    second_power_next;
+  symbols_t                    third_power_next;
   symbols_t                    value_next;
   logic     [       UNITS-1:0] first_root;
   symbols_t                    first_odd;
   symbols_t                    first_power;
   symbols_t                    first_omega;
   logic     [       UNITS-1:0] second_root;
-  symbols_t                    second_inverse;
+  symbols_t                    second_odd;
+  symbols_t                    second_power;
   symbols_t                    second_omega;
-  symbols_t                    value_stage    [ERROR_DELAY+1];
+  logic     [       UNITS-1:0] third_root;
+  symbols_t                    third_power;
+  symbols_t                    third_omega;
+  symbols_t                    value_stage       [ERROR_DELAY+1];
 
-  // a^15, then a^255, a^511 and its square, then the product with omega
+  // a^15, then a^255, then a^511, then its square times omega
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
       gf_t cube;
-      gf_t power;
-      cube            = gf_mul(square_times(eval_odd[u], 1), eval_odd[u]);
-      power_next[u]   = gf_mul(square_times(cube, 2), cube);
-      power           = gf_mul(square_times(first_power[u], 4), first_power[u]);
-      inverse_next[u] = square_times(gf_mul(square_times(power, 1), first_odd[u]), 1);
-      value_next[u]   = second_root[u] ? gf_mul(second_omega[u], second_inverse[u]) : '0;
+      gf_t inverse;
+      cube                 = gf_mul(square_times(eval_odd[u], 1), eval_odd[u]);
+      first_power_next[u]  = gf_mul(square_times(cube, 2), cube);
+      second_power_next[u] = gf_mul(square_times(first_power[u], 4), first_power[u]);
+      third_power_next[u]  = gf_mul(square_times(second_power[u], 1), second_odd[u]);
+      inverse              = square_times(third_power[u], 1);
+      value_next[u]        = third_root[u] ? gf_mul(third_omega[u], inverse) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     first_root     <= eval_root;
     first_odd      <= eval_odd;
-    first_power    <= power_next;
+    first_power    <= first_power_next;
     first_omega    <= eval_omega;
     second_root    <= first_root;
-    second_inverse <= inverse_next;
+    second_odd     <= first_odd;
+    second_power   <= second_power_next;
     second_omega   <= first_omega;
+    third_root     <= second_root;
+    third_power    <= third_power_next;
+    third_omega    <= second_omega;
     value_stage[0] <= value_next;
     for (int stage = 1; stage <= ERROR_DELAY; stage++) begin
       value_stage[stage] <= value_stage[stage-1];
