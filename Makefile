@@ -603,6 +603,7 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/fec/fec.mk
+include syn/fec_synth.mk
 
 lint: fec-lint
 elab: fec-elab

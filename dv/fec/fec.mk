@@ -79,8 +79,10 @@ FEC_STEP_RUN = mkdir -p $(FEC_STEP_DIR); \
 -include dv/fec/unit/lock/lock_unit.mk
 -include dv/fec/unit/gearbox/gearbox_unit.mk
 -include dv/fec/unit/deskew/deskew.mk
+-include dv/fec/unit/core_smoke/smoke.mk
 -include dv/fec/formal/formal.mk
 -include dv/fec/formal/gearbox/gearbox.mk
+-include dv/fec/formal/kes/kes.mk
 -include dv/fec/cover/cover.mk
 -include dv/fec/mutants/mutants.mk
 -include dv/fec/murphi/murphi.mk

@@ -18,8 +18,7 @@ FEC_SMOKE_TESTS     := $(foreach size,$(FEC_SMOKE_SIZES),\
                          $(foreach seed,$(FEC_SMOKE_SEEDS),fec-smoke-$(size)-$(seed)) \
                          $(foreach seed,$(FEC_SMOKE_SIM_SEEDS),fec-smoke-sim-$(size)-$(seed)))
 
-# Each run is also a unit test of the FEC test step
-FEC_UNIT_TESTS += $(FEC_SMOKE_TESTS)
+FEC_TEST_STEPS += fec-test-smoke
 
 .PHONY: fec-test-smoke fec-smoke-summary $(FEC_SMOKE_TESTS)
 
