@@ -153,3 +153,4 @@ missed target and every known weakness, one line each.
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
 | CI time on two cores | Weakness | The two-core clean-clone run took 1 h 32 min, inside the two-hour CI limit with 28 min to spare, not a wide margin. Lint took about 6 min, the builds about 32 min (the 128-symbol top level and MLSE unit testbench 1,331 s and 975 s side by side), the test runs and coverage about 31 min, the proofs 3 min and the mutants 23 min |
+| FEC decoder in integration | Not yet in CI | The FEC decoder (`fr_fec_top`, `doc/fec_interface.rst`) is on main with its units, model, top-level, unit and system testbenches and proofs. `make lint` and `make elab` check it. Its tests, coverage, proofs and mutants are not yet part of `make test`, `coverage`, `formal` and `mutants`, and no figure of it is claimed here |
