@@ -1,0 +1,115 @@
+# ============================================================================
+# fec.mk
+# Lint, elaboration and verification steps of the FEC decoder
+# ============================================================================
+
+FEC_TOP     := fr_fec_top
+FEC_SIZES   := 4 2
+FEC_BUILD   := $(BUILD)/fec
+FEC_LIST     = rtl/fr_fec_top_$(1).f
+FEC_WAIVE   := rtl/fr_fec_lint.vlt
+
+.PHONY: fec-lint fec-elab fec-test fec-coverage fec-formal fec-mutants fec-model
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+# Each tool and lane count is one job, and every job runs even when another
+# fails.
+FEC_LINT_STEPS := $(foreach size,$(FEC_SIZES),fec-lint-verilator-$(size) fec-lint-slang-$(size))
+
+fec-lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(FEC_LINT_STEPS)
+
+fec-lint-verilator-%:
+	@echo "fec lint $*: verilator"
+	@$(VERILATOR) --quiet --lint-only -Wall --top-module $(FEC_TOP) $(FEC_WAIVE) \
+	  -f $(call FEC_LIST,$*) $(MACRO_MODELS)
+
+fec-lint-slang-%:
+	@echo "fec lint $*: slang"
+	@$(SLANG) --quiet --top $(FEC_TOP) -Werror -f $(call FEC_LIST,$*) $(MACRO_MODELS)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# The check names its top level by TOP
+FEC_ELAB_STEPS := $(addprefix fec-elab-,$(FEC_SIZES))
+
+fec-elab:
+	@mkdir -p $(FEC_BUILD)/elab
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(FEC_ELAB_STEPS)
+
+fec-elab-%: TOP := $(FEC_TOP)
+fec-elab-%:
+	@echo "fec elab $*"
+	@if ! $(call ELAB,$(call FEC_LIST,$*)) > $(FEC_BUILD)/elab/$*.log 2>&1; then \
+	  cat $(FEC_BUILD)/elab/$*.log; \
+	  exit 1; \
+	fi
+
+# ----------------------------------------------------------------------------
+# Verification steps
+# ----------------------------------------------------------------------------
+# Each verification folder defines its steps as targets of their own and adds
+# their names to these lists. A step with nothing in its list fails.
+FEC_TEST_STEPS     :=
+FEC_COVERAGE_STEPS :=
+FEC_FORMAL_STEPS   :=
+FEC_MUTANT_STEPS   :=
+FEC_MODEL_STEPS    :=
+
+# $(call FEC_STEP_RUN,LABEL,LINE,COMMAND): runs the command into its own log and
+# records the label with its result in FEC_STEP_RESULTS. A run passes when
+# the command exits 0 and a line of its log begins with LINE.
+FEC_STEP_DIR     := $(FEC_BUILD)/step
+FEC_STEP_RESULTS := $(FEC_STEP_DIR)/results
+
+FEC_STEP_RUN = mkdir -p $(FEC_STEP_DIR); \
+          log=$(FEC_STEP_DIR)/$(subst /,_,$(subst :,_,$(1))).log; \
+          if $(3) > $$log 2>&1 && grep -q '^$(2)' $$log; then \
+            echo "$(1) pass" >> $(FEC_STEP_RESULTS); echo "  $(1) pass"; \
+          else \
+            echo "$(1) fail" >> $(FEC_STEP_RESULTS); echo "  $(1) FAILED, see $$log"; exit 1; \
+          fi
+
+-include dv/fec/tb/tests.mk
+-include dv/fec/unit/unit.mk
+-include dv/fec/unit/regs/regs.mk
+-include dv/fec/unit/lock/lock_unit.mk
+-include dv/fec/unit/gearbox/gearbox_unit.mk
+-include dv/fec/unit/deskew/deskew.mk
+-include dv/fec/unit/core_smoke/smoke.mk
+-include dv/fec/formal/formal.mk
+-include dv/fec/formal/gearbox/gearbox.mk
+-include dv/fec/formal/kes/kes.mk
+-include dv/fec/cover/cover.mk
+-include dv/fec/mutants/mutants.mk
+-include dv/fec/murphi/murphi.mk
+
+FEC_TEST_STEPS   += fec-test-lock fec-test-gearbox fec-unit-deskew
+FEC_FORMAL_STEPS += fec-formal-gearbox
+
+# $(call FEC_SEQUENCE,NAME,STEPS): runs the steps one after another, each
+# with the full job count, and fails when any fails or there is none
+FEC_SEQUENCE = status=0; \
+               for step in $(2); do \
+                 $(MAKE) --no-print-directory $$step || status=1; \
+               done; \
+               if [ -z "$(strip $(2))" ]; then echo "error: no FEC $(1) to run" >&2; status=1; fi; \
+               exit $$status
+
+fec-test:
+	@$(call FEC_SEQUENCE,tests,$(FEC_TEST_STEPS))
+
+fec-coverage:
+	@$(call FEC_SEQUENCE,coverage,$(FEC_COVERAGE_STEPS))
+
+fec-formal:
+	@$(call FEC_SEQUENCE,proofs,$(FEC_FORMAL_STEPS))
+
+fec-mutants:
+	@$(call FEC_SEQUENCE,mutants,$(FEC_MUTANT_STEPS))
+
+fec-model:
+	@$(call FEC_SEQUENCE,models,$(FEC_MODEL_STEPS))
