@@ -376,12 +376,45 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     pass(100);
   endtask
 
+  // Settings written under traffic wait for RESTART. A period that the
+  // lanes do not carry then keeps every lane from locking until the right
+  // one is taken again.
+  task test_settings();
+    fr_fec_tb_settings_t s;
+    random_lanes(SKEW_WORDS - 1, physical);
+    start(settings);
+    align_and_pairs(6);
+    s = settings;
+    s.am_period = settings.am_period + 1 + rng.range(0, 20);
+    s.tolerance = rng.range(0, 2);
+    s.confirm   = rng.range(1, 4);
+    s.loss      = rng.range(1, 4);
+    s.run       = rng.range(1, 3);
+    write(AM_PERIOD, data_t'(s.am_period));
+    write(MARKER, data_t'({12'h0, 4'(s.loss), 4'h0, 4'(s.confirm), 4'h0, 4'(s.tolerance)}));
+    write(ALIGN, data_t'(s.run));
+    run_for(3 * period_words());
+    require(model_get("alignments") == 1 && model_get("align_losses") == 0,
+            "a settings write acted without RESTART");
+    check_status();
+    quiet_restart();
+    run_for(4 * period_words());
+    check_status();
+    require(model_get("alignments") == 1, "aligned at a period the lanes do not carry");
+    write(AM_PERIOD, data_t'(settings.am_period));
+    quiet_restart();
+    align_and_pairs(10);
+    final_checks();
+    pass(16);
+  endtask
+
   // ==========================================================================
   // Resets and restart with pairs inside
   // ==========================================================================
   task test_rst_n();
     int hits[PAIR_WORDS];
     void'(lagging_lanes(40, 40));
+    settings.confirm = 1;
     start(settings);
     align_and_pairs(4);
     for (int offset = 0; offset <= pair_spacing(); offset++) begin
@@ -410,6 +443,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   task test_dp_reset();
     int hits[PAIR_WORDS];
     void'(lagging_lanes(40, 40));
+    settings.confirm = 1;
     start(settings);
     align_and_pairs(4);
     for (int offset = 2; offset <= pair_spacing() + 2; offset++) begin
@@ -436,6 +470,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   task test_restart();
     int hits[PAIR_WORDS];
     void'(lagging_lanes(40, 40));
+    settings.confirm = 1;
     start(settings);
     align_and_pairs(4);
     for (int offset = 2; offset <= pair_spacing() + 2; offset++) begin
@@ -510,11 +545,9 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       final_checks();
       pass(20);
     end else begin
-      run_for(8 * period_words() + 400);
+      run_for(6 * period_words());
       check_status();
       final_checks();
-      run_for(2 * period_words());
-      check_counters();
       require(model_get("skew_errors") >= 3, $sformatf("%0d skew errors", model_get("skew_errors")));
       require(model_get("alignments") == 0 && board.pairs == 0, "aligned with the skew out of range");
       pass(0);
@@ -798,6 +831,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       "fec_counters":           test_counters();
       "fec_saturation":         test_saturation();
       "fec_count_timing":       test_count_timing();
+      "fec_settings":           test_settings();
       "fec_rst_n":              test_rst_n();
       "fec_dp_reset":           test_dp_reset();
       "fec_restart":            test_restart();

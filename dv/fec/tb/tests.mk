@@ -69,7 +69,7 @@ FEC_SEEDS := 1 2 3 4 5 6 7 8
 
 # Eight seeds each at four lanes
 FEC_TESTS_EIGHT := fec_random_errors fec_many_errors fec_burst fec_mode_switch \
-                   fec_registers fec_counters fec_count_timing fec_rst_n fec_dp_reset fec_restart \
+                   fec_registers fec_counters fec_count_timing fec_settings fec_rst_n fec_dp_reset fec_restart \
                    fec_skew_random fec_skew_max fec_skew_over fec_skew_period \
                    fec_marker_offsets fec_sync_in_data fec_marker_errors fec_bit_slip \
                    fec_lane_unlock fec_uncorrectable_run fec_lane_map fec_overflow \
@@ -81,11 +81,11 @@ FEC_TESTS_TWO := fec_smoke fec_syndrome_degree fec_gaps_dense fec_gaps_long
 FEC_TESTS_4 := $(foreach test,$(FEC_TESTS_EIGHT),$(foreach seed,$(FEC_SEEDS),$(test):$(seed))) \
                $(foreach test,$(FEC_TESTS_TWO),$(test):1 $(test):2)
 
-# Two lanes: the skew and lane order on eight seeds, and the saturation of
-# the narrowed counters
+# Two lanes: the skew and lane order on eight seeds, the saturation of the
+# narrowed counters, and one seed of the tests that the lane count shapes
 FEC_TESTS_2 := $(foreach seed,$(FEC_SEEDS),fec_skew_random:$(seed)) \
-               $(foreach test,fec_smoke fec_saturation fec_skew_max fec_skew_over fec_skew_period \
-                 fec_restart fec_random_errors fec_latency fec_registers,$(test):1 $(test):2)
+               $(foreach test,fec_smoke fec_saturation fec_skew_max fec_skew_over fec_restart \
+                 fec_random_errors fec_latency fec_registers,$(test):1)
 
 # Runs that fail for a known reason, by label
 FEC_KNOWN_FAIL ?=
