@@ -18,17 +18,17 @@ module fr_fec_tb;
   localparam realtime CLOCK_PERIOD = 2.4ns;
   localparam realtime SAMPLE_DELAY = CLOCK_PERIOD / 4;
 
-  logic          clk;
-  logic          rst_n;
+  logic                      clk;
+  logic                      rst_n;
   logic          [LANES-1:0] lane_valid;
-  lane_words_t   lane_data;
-  logic          fec_valid;
-  decoder_data_t fec_data;
-  logic          fec_start;
-  logic          fec_marker;
-  logic          [1:0] fec_uncorrectable;
-  fr_apb_req_t   apb_req;
-  fr_apb_rsp_t   apb_rsp;
+  lane_words_t               lane_data;
+  logic                      fec_valid;
+  decoder_data_t             fec_data;
+  logic                      fec_start;
+  logic                      fec_marker;
+  logic          [      1:0] fec_uncorrectable;
+  fr_apb_req_t               apb_req;
+  fr_apb_rsp_t               apb_rsp;
 
   initial begin
     clk = 1'b0;
@@ -106,7 +106,7 @@ module fr_fec_tb;
           apb_phase  = APB_IDLE;
         end
       end
-      default: ;
+      default:   ;
     endcase
     if (apb_phase != APB_IDLE) return;
     if (apb_active == null && env.apb_queue.size() > 0) begin
@@ -116,7 +116,8 @@ module fr_fec_tb;
     if (apb_active == null) return;
     if (apb_active.land_edge > 0) begin
       if (next_edge + 1 > apb_active.land_edge) begin
-        env.fail($sformatf("%s cannot land at edge %0d", apb_active.describe(), apb_active.land_edge));
+        env.fail($sformatf("%s cannot land at edge %0d", apb_active.describe(), apb_active.land_edge
+                 ));
         apb_active.land_edge = 0;
       end else if (next_edge + 1 == apb_active.land_edge) begin
         apb_phase = APB_SETUP;
@@ -162,8 +163,9 @@ module fr_fec_tb;
       end else begin
         reset_seen = 1'b0;
         if (sampled_pready !== expected_pready) begin
-          env.fail($sformatf("pready before the edge expected %0d, seen %b", expected_pready,
-                             sampled_pready));
+          env.fail($sformatf(
+                   "pready before the edge expected %0d, seen %b", expected_pready, sampled_pready
+                   ));
         end
         landed = apb_phase == APB_ACCESS && sampled_pready === 1'b1;
         if (landed) env.landed(apb_active, env.edge_count, sampled_prdata, sampled_pslverr);
@@ -185,7 +187,8 @@ module fr_fec_tb;
       rst_at_edge = env.rst_request;
       for (int p = 0; p < LANES; p++) begin
         lane_valid[p] = 1'(fec_model_lane_valid(env.model, p));
-        for (int c = 0; c < LANE_CHUNKS; c++) lane_data[p][32*c+:32] = fec_model_lane_data(env.model, p, c);
+        for (int c = 0; c < LANE_CHUNKS; c++)
+        lane_data[p][32*c+:32] = fec_model_lane_data(env.model, p, c);
       end
       next_apb_phase(landed, env.edge_count + 1);
       drive_apb();
@@ -210,7 +213,7 @@ module fr_fec_tb;
     apb_req = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fec_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    env       = new(test_name, seed);
+    env             = new(test_name, seed);
     env.trace       = $test$plusargs("trace");
     env.board.trace = env.trace;
     fork

@@ -25,18 +25,18 @@ class fr_fec_tb_env;
   int                  edge_count;
   event                cycle_done;
   bit                  rst_request;
-  fr_fec_tb_apb_item   apb_queue[$];
+  fr_fec_tb_apb_item   apb_queue       [$];
   int                  watchdog_limit;
 
   // Results
   int                  failures;
   int                  checks;
   int                  transfers;
-  string               notes[$];
+  string               notes           [$];
 
   // Register shadow and history
   data_t               ctrl_shadow;
-  int                  ctrl_landings[$];
+  int                  ctrl_landings   [$];
   int                  restart_landings[$];
   fr_fec_tb_settings_t settings;
 
@@ -145,10 +145,19 @@ class fr_fec_tb_env;
     item.done        = 1'b1;
     transfers++;
     checks++;
-    error = fec_model_apb(model, int'(item.write), int'(item.addr), int'(item.wdata),
-                          int'(item.strb), int'(prdata), int'(pslverr));
-    if (pslverr === 1'bx || ^prdata === 1'bx) fail($sformatf("%s: unknown answer", item.describe()));
-    if (trace) $display("edge %0d: %s: pslverr %b prdata 0x%08h", at_edge, item.describe(), pslverr, prdata);
+    error = fec_model_apb(
+        model,
+        int'(item.write),
+        int'(item.addr),
+        int'(item.wdata),
+        int'(item.strb),
+        int'(prdata),
+        int'(pslverr)
+    );
+    if (pslverr === 1'bx || ^prdata === 1'bx)
+      fail($sformatf("%s: unknown answer", item.describe()));
+    if (trace)
+      $display("edge %0d: %s: pslverr %b prdata 0x%08h", at_edge, item.describe(), pslverr, prdata);
     if (error != 0) return;
     if (item.write && pslverr === 1'b0 && {item.addr[APB_ADDR_W-1:2], 2'b00} == CTRL) begin
       data_t mask;
@@ -177,7 +186,9 @@ class fr_fec_tb_env;
   task wait_ready();
     int waited;
     waited = 0;
-    while (fec_model_pready(model) == 0 || !rst_request) begin
+    while (fec_model_pready(
+        model
+    ) == 0 || !rst_request) begin
       @(cycle_done);
       if (++waited > 100) begin
         fail("pready never rose after reset");
@@ -226,7 +237,9 @@ class fr_fec_tb_env;
   task wait_aligned(int timeout);
     int waited;
     waited = 0;
-    while (fec_model_get(model, "aligned", 0) == 0) begin
+    while (fec_model_get(
+        model, "aligned", 0
+    ) == 0) begin
       @(cycle_done);
       if (++waited > timeout) begin
         fail($sformatf("model not aligned after %0d clocks", timeout));
@@ -250,7 +263,9 @@ class fr_fec_tb_env;
   task wait_quiet(int edges, int timeout);
     int waited;
     waited = 0;
-    while (fec_model_quiet(model, edges) == 0) begin
+    while (fec_model_quiet(
+        model, edges
+    ) == 0) begin
       @(cycle_done);
       if (++waited > timeout) begin
         fail("no quiet window on the lanes");
@@ -263,7 +278,7 @@ class fr_fec_tb_env;
   task wait_start(int timeout, output int start_edge);
     int count;
     int waited;
-    count  = board.first_edges.size();
+    count = board.first_edges.size();
     waited = 0;
     start_edge = -1;
     while (board.first_edges.size() == count) begin
@@ -297,7 +312,7 @@ class fr_fec_tb_env;
 
   // Snapshot, then every counter read back
   task check_counters(bit clear = 1'b0);
-    addr_t list[$];
+    addr_t list  [$];
     data_t value;
     write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
     counter_addresses(list);
@@ -347,12 +362,13 @@ class fr_fec_tb_env;
   function void pass(int minimum_pairs, int minimum_checks = 1);
     collect();
     if (fec_model_get(model, "undecidable", 0) != 0) fail("the model could not decide this run");
-    require(board.pairs >= minimum_pairs,
-            $sformatf("%0d pairs presented, at least %0d expected", board.pairs, minimum_pairs));
+    require(board.pairs >= minimum_pairs, $sformatf(
+            "%0d pairs presented, at least %0d expected", board.pairs, minimum_pairs));
     require(checks >= minimum_checks, $sformatf("%0d checks made", checks));
-    $display("tb: %0d pairs (%0d words, %0d cut, %0d left out), %0d transfers, %0d checks, %0d model pairs",
-             board.pairs, board.words_seen, board.cut_pairs, board.skipped, transfers, checks,
-             fec_model_get(model, "pairs_made", 0));
+    $display(
+        "tb: %0d pairs (%0d words, %0d cut, %0d left out), %0d transfers, %0d checks, %0d model pairs",
+        board.pairs, board.words_seen, board.cut_pairs, board.skipped, transfers, checks,
+        fec_model_get(model, "pairs_made", 0));
     if (failures == 0) $display("TEST PASSED %s %0d", test_name, seed);
     else $display("TEST FAILED %s %0d (%0d errors)", test_name, seed, failures);
   endfunction

@@ -262,41 +262,41 @@ package fr_fec_tb_pkg;
   // that the model marks optional may be left out, and a pair may end short
   // only across a reset.
   class fr_fec_tb_scoreboard;
-    chandle model;
-    string  errors[$];
-    bit     trace;
+    chandle                    model;
+    string                     errors         [         $];
+    bit                        trace;
 
     // Pair being presented
-    int     words;
-    bit     in_pair;
-    logic   [DECODER_BITS-1:0] expected[PAIR_WORDS];
-    logic   [1:0] expected_flags;
-    int     first_edge;
-    int     pair_id;
-    int     pair_complete;
-    int     pair_mode;
-    int     pair_alignment;
-    int     pair_tx;
+    int                        words;
+    bit                        in_pair;
+    logic   [DECODER_BITS-1:0] expected       [PAIR_WORDS];
+    logic   [             1:0] expected_flags;
+    int                        first_edge;
+    int                        pair_id;
+    int                        pair_complete;
+    int                        pair_mode;
+    int                        pair_alignment;
+    int                        pair_tx;
 
     // Resets
-    int     cut_until;
-    int     drop_at;
+    int                        cut_until;
+    int                        drop_at;
 
     // Results
-    int     pairs;
-    int     cut_pairs;
-    int     skipped;
-    int     marker_pairs;
-    int     flagged[2];
-    int     modes_seen[4];
-    int     latency[$];
-    int     starts[$];
-    int     first_edges[$];
-    int     alignments[$];
-    int     tx_seen[$];
-    logic   [1:0] flags_list[$];
-    bit     closed[int];
-    int     words_seen;
+    int                        pairs;
+    int                        cut_pairs;
+    int                        skipped;
+    int                        marker_pairs;
+    int                        flagged        [         2];
+    int                        modes_seen     [         4];
+    int                        latency        [         $];
+    int                        starts         [         $];
+    int                        first_edges    [         $];
+    int                        alignments     [         $];
+    int                        tx_seen        [         $];
+    logic   [             1:0] flags_list     [         $];
+    bit                        closed[int];
+    int                        words_seen;
 
     function new(chandle model);
       this.model = model;
@@ -316,7 +316,8 @@ package fr_fec_tb_pkg;
 
     function automatic logic [DECODER_BITS-1:0] model_word(int index, int word, int mode);
       logic [CHUNKS*32-1:0] value;
-      for (int c = 0; c < CHUNKS; c++) value[32*c+:32] = fec_model_pair_chunk(model, index, word, mode, c);
+      for (int c = 0; c < CHUNKS; c++)
+      value[32*c+:32] = fec_model_pair_chunk(model, index, word, mode, c);
       return value[DECODER_BITS-1:0];
     endfunction
 
@@ -380,8 +381,16 @@ package fr_fec_tb_pkg;
           end
         end
         if (found > 0) begin
-          error($sformatf("edge %0d: pair %0d presented, required pairs from %0d left out", edge_at,
-                          fec_model_pair_info(model, found, "id"), fec_model_pair_info(model, 0, "id")));
+          error($sformatf(
+                "edge %0d: pair %0d presented, required pairs from %0d left out",
+                edge_at,
+                fec_model_pair_info(
+                    model, found, "id"
+                ),
+                fec_model_pair_info(
+                    model, 0, "id"
+                )
+                ));
         end
       end
       if (found < 0) begin
@@ -391,8 +400,12 @@ package fr_fec_tb_pkg;
           error($sformatf(
                 "edge %0d: first word matches no expected pair, against pair %0d: %s",
                 edge_at,
-                fec_model_pair_info(model, 0, "id"),
-                unit_difference(model_word(0, 0, mode), data)
+                fec_model_pair_info(
+                    model, 0, "id"
+                ),
+                unit_difference(
+                    model_word(0, 0, mode), data
+                )
                 ));
         end
         in_pair = 1'b0;
@@ -402,10 +415,18 @@ package fr_fec_tb_pkg;
         closed[fec_model_pair_info(model, i, "group")] = 1'b1;
         skipped++;
       end
-      if (closed.exists(fec_model_pair_info(model, found, "group")) &&
-          fec_model_pair_info(model, found, "status") != 0) begin
-        error($sformatf("edge %0d: pair %0d presented after an earlier pair of its end was left out",
-                        edge_at, fec_model_pair_info(model, found, "id")));
+      if (closed.exists(
+              fec_model_pair_info(model, found, "group")
+          ) && fec_model_pair_info(
+              model, found, "status"
+          ) != 0) begin
+        error($sformatf(
+              "edge %0d: pair %0d presented after an earlier pair of its end was left out",
+              edge_at,
+              fec_model_pair_info(
+                  model, found, "id"
+              )
+              ));
       end
 
       for (int w = 0; w < PAIR_WORDS; w++) expected[w] = model_word(found, w, mode);
@@ -415,12 +436,26 @@ package fr_fec_tb_pkg;
       pair_alignment = fec_model_pair_info(model, found, "alignment");
       pair_tx        = fec_model_pair_info(model, found, "tx");
       if (marker !== 1'(fec_model_pair_info(model, found, "marker"))) begin
-        error($sformatf("edge %0d: pair %0d fec_marker %b, expected %0d", edge_at, pair_id, marker,
-                        fec_model_pair_info(model, found, "marker")));
+        error($sformatf(
+              "edge %0d: pair %0d fec_marker %b, expected %0d",
+              edge_at,
+              pair_id,
+              marker,
+              fec_model_pair_info(
+                  model, found, "marker"
+              )
+              ));
       end
       marker_pairs += fec_model_pair_info(model, found, "marker");
       fec_model_accept(model, found, edge_at);
-      if (trace) $display("edge %0d: pair %0d first word, flags %b, marker %b", edge_at, pair_id, expected_flags, marker);
+      if (trace)
+        $display(
+            "edge %0d: pair %0d first word, flags %b, marker %b",
+            edge_at,
+            pair_id,
+            expected_flags,
+            marker
+        );
       in_pair    = 1'b1;
       words      = 0;
       first_edge = edge_at;
@@ -447,8 +482,15 @@ package fr_fec_tb_pkg;
               ));
       end
       if (flags !== expected_flags) begin
-        error($sformatf("edge %0d: pair %0d word %0d fec_uncorrectable %b, expected %b (mode %0d)",
-                        edge_at, pair_id, words, flags, expected_flags, pair_mode));
+        error($sformatf(
+              "edge %0d: pair %0d word %0d fec_uncorrectable %b, expected %b (mode %0d)",
+              edge_at,
+              pair_id,
+              words,
+              flags,
+              expected_flags,
+              pair_mode
+              ));
       end
       words++;
       words_seen++;
@@ -467,8 +509,13 @@ package fr_fec_tb_pkg;
       if (valid !== 1'b1) begin
         if (valid !== 1'b0) error($sformatf("edge %0d: fec_valid is %b", edge_at, valid));
         if (start !== 1'b0 || marker !== 1'b0 || flags !== 2'b00 || data !== '0) begin
-          error($sformatf("edge %0d: outputs not 0 with fec_valid low (start %b marker %b flags %b)",
-                          edge_at, start, marker, flags));
+          error($sformatf(
+                "edge %0d: outputs not 0 with fec_valid low (start %b marker %b flags %b)",
+                edge_at,
+                start,
+                marker,
+                flags
+                ));
         end
         if (in_pair) pair_ended(edge_at);
         return;
@@ -479,7 +526,8 @@ package fr_fec_tb_pkg;
         if (in_pair) word(edge_at, data, flags);
         return;
       end
-      if (marker !== 1'b0) error($sformatf("edge %0d: fec_marker %b without fec_start", edge_at, marker));
+      if (marker !== 1'b0)
+        error($sformatf("edge %0d: fec_marker %b without fec_start", edge_at, marker));
       if (!in_pair) begin
         error($sformatf("edge %0d: fec_valid outside a pair", edge_at));
         return;
@@ -491,8 +539,9 @@ package fr_fec_tb_pkg;
       if (edge_at <= cut_until) begin
         cut_pairs++;
       end else begin
-        error($sformatf("edge %0d: pair %0d ended after %0d of %0d words", edge_at, pair_id, words,
-                        PAIR_WORDS));
+        error($sformatf(
+              "edge %0d: pair %0d ended after %0d of %0d words", edge_at, pair_id, words, PAIR_WORDS
+              ));
       end
       in_pair = 1'b0;
     endfunction
@@ -504,8 +553,16 @@ package fr_fec_tb_pkg;
       for (int i = 0; i < pending; i++) begin
         if (fec_model_pair_info(model, i, "status") != 0) continue;
         if (edge_now - fec_model_pair_info(model, i, "edge") > LATENCY_LIMIT) begin
-          error($sformatf("edge %0d: pair %0d, whole at edge %0d, never presented", edge_now,
-                          fec_model_pair_info(model, i, "id"), fec_model_pair_info(model, i, "edge")));
+          error($sformatf(
+                "edge %0d: pair %0d, whole at edge %0d, never presented",
+                edge_now,
+                fec_model_pair_info(
+                    model, i, "id"
+                ),
+                fec_model_pair_info(
+                    model, i, "edge"
+                )
+                ));
           fec_model_discard(model, i);
           return;
         end
@@ -514,7 +571,7 @@ package fr_fec_tb_pkg;
     endfunction
   endclass
 
-`include "fr_fec_tb_env.svh"
-`include "fr_fec_tb_tests.svh"
+  `include "fr_fec_tb_env.svh"
+  `include "fr_fec_tb_tests.svh"
 
 endpackage

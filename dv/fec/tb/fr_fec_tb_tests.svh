@@ -40,8 +40,9 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     for (int p = 0; p < LANES; p++) begin
       if (p == lag) set_skew(p, lag_words, rng.range(0, LANE_BITS - 1));
       else begin
-        set_skew(p, rng.range(lag_words > spread_words ? lag_words - spread_words : 0,
-                              lag_words - gap_words), rng.range(0, LANE_BITS - 1));
+        set_skew(p, rng.range(
+                 lag_words > spread_words ? lag_words - spread_words : 0, lag_words - gap_words),
+                 rng.range(0, LANE_BITS - 1));
       end
     end
     return lag;
@@ -103,9 +104,10 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     check_counters();
     wait_pairs(board.pairs + 20, 1000);
     final_checks();
-    require(board.flagged[0] == 0 && board.flagged[1] == 0,
-            $sformatf("%0d and %0d codewords flagged with at most 15 errors", board.flagged[0],
-                      board.flagged[1]));
+    require(
+        board.flagged[0] == 0 && board.flagged[1] == 0, $sformatf(
+        "%0d and %0d codewords flagged with at most 15 errors", board.flagged[0], board.flagged[1]
+        ));
     pass(80);
   endtask
 
@@ -123,7 +125,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     start(s);
     align_and_pairs(60);
     final_checks();
-    require(board.flagged[0] > 0 && board.flagged[1] > 0, "no codeword flagged with 16 to 40 errors");
+    require(board.flagged[0] > 0 && board.flagged[1] > 0,
+            "no codeword flagged with 16 to 40 errors");
     pass(60);
   endtask
 
@@ -146,8 +149,10 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       case (kind)
         0: model_add("burst_units", n, lane, rng.range(0, 544 / LANES - 15), 15);
         1: model_add("burst_units", n, lane, rng.range(0, 544 / LANES - 16), 16);
-        2: model_add("burst_bits", n, lane, 10 * rng.range(0, (LANE_PAIR_BITS - 300) / 10) + 9, 291);
-        3: model_add("burst_bits", n, lane, 10 * rng.range(0, (LANE_PAIR_BITS - 300) / 10) + 9, 292);
+        2:
+        model_add("burst_bits", n, lane, 10 * rng.range(0, (LANE_PAIR_BITS - 300) / 10) + 9, 291);
+        3:
+        model_add("burst_bits", n, lane, 10 * rng.range(0, (LANE_PAIR_BITS - 300) / 10) + 9, 292);
         default: ;
       endcase
     end
@@ -163,13 +168,18 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       if (kind < 0) continue;
       kind_count[kind]++;
       case (kind)
-        0, 2: require(flags == 2'b00, $sformatf("pair %0d, burst kind %0d, flagged %b", board.tx_seen[i], kind, flags));
-        1: require(flags == 2'b11, $sformatf("pair %0d, 16 units, flags %b", board.tx_seen[i], flags));
-        default: require(flags == 2'b01 || flags == 2'b10,
-                         $sformatf("pair %0d, 292 bits, flags %b", board.tx_seen[i], flags));
+        0, 2:
+        require(flags == 2'b00, $sformatf(
+                "pair %0d, burst kind %0d, flagged %b", board.tx_seen[i], kind, flags));
+        1:
+        require(flags == 2'b11, $sformatf("pair %0d, 16 units, flags %b", board.tx_seen[i], flags));
+        default:
+        require(flags == 2'b01 || flags == 2'b10, $sformatf(
+                "pair %0d, 292 bits, flags %b", board.tx_seen[i], flags));
       endcase
     end
-    foreach (kind_count[k]) require(kind_count[k] >= 5, $sformatf("burst kind %0d on %0d pairs", k, kind_count[k]));
+    foreach (kind_count[k])
+      require(kind_count[k] >= 5, $sformatf("burst kind %0d on %0d pairs", k, kind_count[k]));
     pass(48);
   endtask
 
@@ -203,7 +213,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     end
     ctrl_mode(1'b1, 1'b1);
     final_checks();
-    for (int m = 0; m < 4; m++) require(board.modes_seen[m] >= 2, $sformatf("mode %0d on %0d pairs", m, board.modes_seen[m]));
+    for (int m = 0; m < 4; m++)
+      require(board.modes_seen[m] >= 2, $sformatf("mode %0d on %0d pairs", m, board.modes_seen[m]));
     boundary = '{0, 0, 0};
     foreach (ctrl_landings[i]) begin
       foreach (board.first_edges[j]) begin
@@ -212,9 +223,12 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
         if (lead >= 1 && lead <= 3) boundary[lead-1]++;
       end
     end
-    require(boundary[0] > 0 && boundary[1] > 0 && boundary[2] > 0,
-            $sformatf("pairs started 1, 2 and 3 edges after a write: %0d, %0d, %0d", boundary[0],
-                      boundary[1], boundary[2]));
+    require(boundary[0] > 0 && boundary[1] > 0 && boundary[2] > 0, $sformatf(
+            "pairs started 1, 2 and 3 edges after a write: %0d, %0d, %0d",
+            boundary[0],
+            boundary[1],
+            boundary[2]
+            ));
     pass(40);
   endtask
 
@@ -315,12 +329,15 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     random_lanes(SKEW_WORDS - 1, physical);
     model_set("errors_min", 0, 0);
     model_set("errors_max", 0, 18);
-    for (int i = 7; i < 40; i += 3) model_add("marker_bits", marker_pair(i), rng.range(0, LANES - 1), 4 + rng.range(0, 6));
+    for (int i = 7; i < 40; i += 3)
+      model_add("marker_bits", marker_pair(i), rng.range(0, LANES - 1), 4 + rng.range(0, 6));
     start(s);
     align_and_pairs(4);
     repeat (10) begin
       cycles(rng.range(0, 120));
-      case (rng.range(0, 3))
+      case (rng.range(
+          0, 3
+      ))
         0: write(CNT_CTRL, CNT_CTRL_CLEAR);
         1: check_counters(1'b1);
         default: check_counters();
@@ -347,9 +364,14 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       finish(item);
       read(CNT_PAIRS, value);
       landed_count = 0;
-      foreach (board.first_edges[i]) if (board.first_edges[i] + COUNT_LATENCY < item.edge_landed) landed_count++;
-      note($sformatf("snapshot %0d edges after a first word: CNT_PAIRS %0d, %0d pairs landed by the rule",
-                     lead, value, landed_count));
+      foreach (board.first_edges[i])
+      if (board.first_edges[i] + COUNT_LATENCY < item.edge_landed) landed_count++;
+      note($sformatf(
+           "snapshot %0d edges after a first word: CNT_PAIRS %0d, %0d pairs landed by the rule",
+           lead,
+           value,
+           landed_count
+           ));
     end
     final_checks();
     pass(20);
@@ -370,8 +392,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     wait_pairs(board.pairs + (1 << COUNTER_W) + 20, (1 << COUNTER_W) * 2 * PAIR_WORDS * 2 + 2000);
     check_counters();
     read(CNT_PAIRS, value);
-    require(COUNTER_W < 32 && value == data_t'((1 << COUNTER_W) - 1),
-            $sformatf("CNT_PAIRS reads %0d at a width of %0d", value, COUNTER_W));
+    require(COUNTER_W < 32 && value == data_t'((1 << COUNTER_W) - 1), $sformatf(
+            "CNT_PAIRS reads %0d at a width of %0d", value, COUNTER_W));
     final_checks();
     pass(100);
   endtask
@@ -384,7 +406,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     random_lanes(SKEW_WORDS - 1, physical);
     start(settings);
     align_and_pairs(6);
-    s = settings;
+    s           = settings;
     s.am_period = settings.am_period + 1 + rng.range(0, 20);
     s.tolerance = rng.range(0, 2);
     s.confirm   = rng.range(1, 4);
@@ -422,10 +444,10 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       int reset_edge;
       wait_start(400, first);
       while (edge_count < first - 1 + offset) @(cycle_done);
-      reset_edge = edge_count + 2;
+      reset_edge  = edge_count + 2;
       rst_request = 1'b0;
       cycles(3);
-      if (position_at(reset_edge - 1) >= 0) hits[position_at(reset_edge - 1)]++;
+      if (position_at(reset_edge - 1) >= 0) hits[position_at(reset_edge-1)]++;
       cycles(rng.range(0, 4));
       wait_quiet(RESTART_GUARD + 8, 2000);
       rst_request = 1'b1;
@@ -499,7 +521,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   function int pick_period(int seed_index);
     int choices[4];
     choices = '{AM_PERIOD_MIN, AM_PERIOD_MIN + 5, AM_PERIOD_MIN + 14, AM_PERIOD_MIN + 28};
-    return choices[seed_index % 4];
+    return choices[seed_index%4];
   endfunction
 
   task test_skew_random();
@@ -528,7 +550,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       physical[order[p]] = p;
     end
     lead = rng.range(0, LANES - 1);
-    lag  = (lead + 1 + rng.range(0, LANES - 2)) % LANES;
+    lag = (lead + 1 + rng.range(0, LANES - 2)) % LANES;
     bits = rng.range(0, LANE_BITS - 1);
     middle_words = lag_clocks > period_words() ? lag_clocks - period_words() - LANE_GUARD - 8 : lag_clocks - 1;
     for (int p = 0; p < LANES; p++) begin
@@ -539,8 +561,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     start(settings);
     if (aligns) begin
       align_and_pairs(20);
-      require(model_get("skew", lag) == lag_clocks,
-              $sformatf("model gives lane %0d a skew of %0d clocks", lag, model_get("skew", lag)));
+      require(model_get("skew", lag) == lag_clocks, $sformatf(
+              "model gives lane %0d a skew of %0d clocks", lag, model_get("skew", lag)));
       check_status();
       final_checks();
       pass(20);
@@ -548,8 +570,10 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       run_for(6 * period_words());
       check_status();
       final_checks();
-      require(model_get("skew_errors") >= 3, $sformatf("%0d skew errors", model_get("skew_errors")));
-      require(model_get("alignments") == 0 && board.pairs == 0, "aligned with the skew out of range");
+      require(model_get("skew_errors") >= 3, $sformatf("%0d skew errors", model_get("skew_errors")
+              ));
+      require(model_get("alignments") == 0 && board.pairs == 0,
+              "aligned with the skew out of range");
       pass(0);
     end
   endtask
@@ -573,15 +597,16 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     align_and_pairs(4);
     run_for(clocks);
     final_checks();
-    require(model_get("align_losses") == 0 && model_get("alignments") == 1, "alignment lost under gaps");
+    require(model_get("align_losses") == 0 && model_get("alignments") == 1,
+            "alignment lost under gaps");
     pass(clocks / (2 * PAIR_WORDS));
   endtask
 
   task test_latency();
-    int spacing_low;
-    int spacing_high;
+    int  spacing_low;
+    int  spacing_high;
     real average;
-    int n;
+    int  n;
     random_lanes(SKEW_WORDS - 1, physical);
     start(settings);
     align_and_pairs(80);
@@ -589,26 +614,31 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     n = board.latency.size();
     require(n >= 80, "too few pairs");
     foreach (board.latency[i]) begin
-      require(board.latency[i] == board.latency[0],
-              $sformatf("pair %0d latency %0d, the first %0d", i, board.latency[i], board.latency[0]));
+      require(board.latency[i] == board.latency[0], $sformatf(
+              "pair %0d latency %0d, the first %0d", i, board.latency[i], board.latency[0]));
     end
-    require(board.latency[0] > DECODE_LATENCY && board.latency[0] <= LATENCY_LIMIT,
-            $sformatf("latency %0d from the last lane word, DECODE_LATENCY %0d", board.latency[0],
-                      DECODE_LATENCY));
-    note($sformatf("lane word to last output word %0d clocks, %0d of them before the decoder",
-                   board.latency[0], board.latency[0] - DECODE_LATENCY));
+    require(
+        board.latency[0] > DECODE_LATENCY && board.latency[0] <= LATENCY_LIMIT, $sformatf(
+        "latency %0d from the last lane word, DECODE_LATENCY %0d", board.latency[0], DECODE_LATENCY
+        ));
+    note($sformatf(
+         "lane word to last output word %0d clocks, %0d of them before the decoder",
+         board.latency[0],
+         board.latency[0] - DECODE_LATENCY
+         ));
     spacing_low  = LANE_PAIR_BITS * LANES / (LANES * LANE_BITS);
     spacing_high = spacing_low + 1;
     for (int i = 1; i < board.first_edges.size(); i++) begin
       int spacing;
       spacing = board.first_edges[i] - board.first_edges[i-1];
-      require(spacing == spacing_low || spacing == spacing_high,
-              $sformatf("pairs %0d and %0d start %0d clocks apart", i - 1, i, spacing));
+      require(spacing == spacing_low || spacing == spacing_high, $sformatf(
+              "pairs %0d and %0d start %0d clocks apart", i - 1, i, spacing));
     end
     average = real'(board.first_edges[$] - board.first_edges[0]) / real'(board.first_edges.size() - 1);
-    require(average > real'(PAIR_BITS) / real'(LANES * LANE_BITS) - 0.1 &&
+    require(
+        average > real'(PAIR_BITS) / real'(LANES * LANE_BITS) - 0.1 &&
             average < real'(PAIR_BITS) / real'(LANES * LANE_BITS) + 0.1,
-            $sformatf("pairs every %.3f clocks", average));
+        $sformatf("pairs every %.3f clocks", average));
     final_checks();
     pass(80);
   endtask
@@ -629,8 +659,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     align_and_pairs(4);
     run_for(10 * period_words());
     for (int p = 0; p < LANES; p++) begin
-      require(model_get("offsets", p) == LANE_BITS / 32,
-              $sformatf("lane %0d checked at %0d offsets", p, model_get("offsets", p)));
+      require(model_get("offsets", p) == LANE_BITS / 32, $sformatf(
+              "lane %0d checked at %0d offsets", p, model_get("offsets", p)));
     end
     final_checks();
     pass(60);
@@ -672,12 +702,16 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       model_add("marker_bits", marker_pair(base), logical, s.tolerance);
       model_add("marker_bits", marker_pair(base + 1), logical, s.tolerance + 1);
       model_add("marker_bits", marker_pair(base + 2), logical, s.tolerance);
-      for (int i = base + 3; i < base + 3 + s.loss; i++) model_add("marker_bits", marker_pair(i), logical, s.tolerance + 1);
-      model_add("marker_bits", marker_pair(base + 5 + s.loss), logical, s.tolerance + 1 + rng.range(0, 3));
+      for (int i = base + 3; i < base + 3 + s.loss; i++)
+      model_add("marker_bits", marker_pair(i), logical, s.tolerance + 1);
+      model_add("marker_bits", marker_pair(base + 5 + s.loss), logical, s.tolerance + 1 + rng.range(
+                0, 3));
     end
     start(s);
     align_and_pairs(4);
-    while (model_get("alignments") < 2) begin
+    while (model_get(
+        "alignments"
+    ) < 2) begin
       @(cycle_done);
       if (edge_count > 40 * period_words() + 2000) break;
     end
@@ -704,12 +738,15 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     model_add("slip", lane, marker_pair(6) - slip_lead, rng.range(1, 100), bits);
     start(s);
     align_and_pairs(4);
-    while (model_get("alignments") < 2) begin
+    while (model_get(
+        "alignments"
+    ) < 2) begin
       @(cycle_done);
       if (edge_count > 40 * period_words() + 2000) break;
     end
     require(model_get("alignments") >= 2, "no second alignment after the slip");
-    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses", model_get("align_losses")));
+    require(model_get("align_losses") == 1, $sformatf(
+            "%0d alignment losses", model_get("align_losses")));
     wait_pairs(board.pairs + 20, 2000);
     final_checks();
     pass(40);
@@ -726,12 +763,15 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     model_add("corrupt", logical, first, last);
     start(s);
     align_and_pairs(4);
-    while (model_get("alignments") < 2) begin
+    while (model_get(
+        "alignments"
+    ) < 2) begin
       @(cycle_done);
       if (edge_count > 40 * period_words() + 2000) break;
     end
     require(model_get("alignments") >= 2, "no second alignment after the lane fault");
-    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses", model_get("align_losses")));
+    require(model_get("align_losses") == 1, $sformatf(
+            "%0d alignment losses", model_get("align_losses")));
     wait_pairs(board.pairs + 20, 2000);
     final_checks();
     pass(40);
@@ -749,7 +789,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     int runs[4];
     int run_setting;
     runs = '{1, 2, 5, 8};
-    run_setting = runs[(int'(seed) - 1) % 4];
+    run_setting = runs[(int'(seed)-1)%4];
     lane_fault(run_setting, marker_pair(6) + 2 - run_setting + 1, marker_pair(6) + 4);
   endtask
 
@@ -765,13 +805,14 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       physical[order[p]] = p;
     end
     logical = rng.range(0, LANES - 1);
-    fixed = physical[logical];
+    fixed   = physical[logical];
     for (int p = 0; p < LANES; p++) begin
       if (p == fixed) set_skew(p, rng.range(0, 5), rng.range(0, LANE_BITS - 1));
       else set_skew(p, rng.range(36, SKEW_WORDS - 1), rng.range(0, LANE_BITS - 1));
     end
     if (seed % 2) model_add("label", logical, LANES + rng.range(0, 200), marker_pair(8));
-    else model_add("label", logical, (logical + 1 + rng.range(0, LANES - 2)) % LANES, marker_pair(8));
+    else
+      model_add("label", logical, (logical + 1 + rng.range(0, LANES - 2)) % LANES, marker_pair(8));
     start(settings);
     run_for(5 * period_words());
     wait_quiet(4, 1000);
@@ -803,10 +844,13 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     relative = edge_count + 2 - model_get("start_edge");
     model_add("stall", lane, relative, stall);
     cycles(stall + 2 * LANE_GUARD);
-    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses", model_get("align_losses")));
+    require(model_get("align_losses") == 1, $sformatf(
+            "%0d alignment losses", model_get("align_losses")));
     relative = edge_count + 2 - model_get("start_edge");
     for (int p = 0; p < LANES; p++) if (p != lane) model_add("stall", p, relative, stall);
-    while (model_get("alignments") < 2) begin
+    while (model_get(
+        "alignments"
+    ) < 2) begin
       @(cycle_done);
       if (edge_count > 40 * period_words() + 2000) break;
     end
@@ -821,35 +865,35 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   // ==========================================================================
   task run();
     case (test_name)
-      "fec_smoke":              test_smoke();
-      "fec_random_errors":      test_random_errors();
-      "fec_many_errors":        test_many_errors();
-      "fec_burst":              test_burst();
-      "fec_syndrome_degree":    test_syndrome_degree();
-      "fec_mode_switch":        test_mode_switch();
-      "fec_registers":          test_registers();
-      "fec_counters":           test_counters();
-      "fec_saturation":         test_saturation();
-      "fec_count_timing":       test_count_timing();
-      "fec_settings":           test_settings();
-      "fec_rst_n":              test_rst_n();
-      "fec_dp_reset":           test_dp_reset();
-      "fec_restart":            test_restart();
-      "fec_skew_random":        test_skew_random();
-      "fec_skew_max":           skew_limit(SKEW_WORDS, 1);
-      "fec_skew_over":          skew_limit(SKEW_WORDS + 1, 0);
-      "fec_skew_period":        test_skew_period();
-      "fec_gaps_long":          test_gaps(5000, 24000);
-      "fec_gaps_dense":         test_gaps(-1, 4000);
-      "fec_latency":            test_latency();
-      "fec_marker_offsets":     test_marker_offsets();
-      "fec_sync_in_data":       test_sync_in_data();
-      "fec_marker_errors":      test_marker_errors();
-      "fec_bit_slip":           test_bit_slip();
-      "fec_lane_unlock":        test_lane_unlock();
-      "fec_uncorrectable_run":  test_uncorrectable_run();
-      "fec_lane_map":           test_lane_map();
-      "fec_overflow":           test_overflow();
+      "fec_smoke":             test_smoke();
+      "fec_random_errors":     test_random_errors();
+      "fec_many_errors":       test_many_errors();
+      "fec_burst":             test_burst();
+      "fec_syndrome_degree":   test_syndrome_degree();
+      "fec_mode_switch":       test_mode_switch();
+      "fec_registers":         test_registers();
+      "fec_counters":          test_counters();
+      "fec_saturation":        test_saturation();
+      "fec_count_timing":      test_count_timing();
+      "fec_settings":          test_settings();
+      "fec_rst_n":             test_rst_n();
+      "fec_dp_reset":          test_dp_reset();
+      "fec_restart":           test_restart();
+      "fec_skew_random":       test_skew_random();
+      "fec_skew_max":          skew_limit(SKEW_WORDS, 1);
+      "fec_skew_over":         skew_limit(SKEW_WORDS + 1, 0);
+      "fec_skew_period":       test_skew_period();
+      "fec_gaps_long":         test_gaps(5000, 24000);
+      "fec_gaps_dense":        test_gaps(-1, 4000);
+      "fec_latency":           test_latency();
+      "fec_marker_offsets":    test_marker_offsets();
+      "fec_sync_in_data":      test_sync_in_data();
+      "fec_marker_errors":     test_marker_errors();
+      "fec_bit_slip":          test_bit_slip();
+      "fec_lane_unlock":       test_lane_unlock();
+      "fec_uncorrectable_run": test_uncorrectable_run();
+      "fec_lane_map":          test_lane_map();
+      "fec_overflow":          test_overflow();
       default: begin
         fail($sformatf("unknown test %s", test_name));
         pass(0);

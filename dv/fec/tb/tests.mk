@@ -44,20 +44,24 @@ $(FEC_SELFTEST): dv/fec/model/fr_fec_selftest.c $(FEC_MODEL_LIB)
 # ----------------------------------------------------------------------------
 # Benches
 # ----------------------------------------------------------------------------
-# Four lanes from the product list and two from the small one. The small
-# build narrows every counter to 8 bits, so that the saturation test reaches
-# the maximum of each in a short run.
-FEC_SIZES     := 4 2
-FEC_DEFINES_4 :=
-FEC_DEFINES_2 := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
-FEC_OPT       ?= -O2
+# Four lanes from the product list and two from the small one. A third
+# bench takes the small list with every counter narrowed to 8 bits, so that
+# the saturation test reaches the maximum of each in a short run. It runs
+# only that test, so it is compiled without optimization.
+FEC_SIZES      := 4 2 2s
+FEC_RTL_2s      = $(FEC_RTL_2)
+FEC_DEFINES_2s := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
+FEC_OPT        ?= -O2
+FEC_OPT_4      := $(FEC_OPT)
+FEC_OPT_2      := $(FEC_OPT)
+FEC_OPT_2s     := -O0
 
 FEC_VERILATE = $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal \
                --x-assign unique --x-initial unique --top-module fr_fec_tb \
                -Mdir $(FEC_BUILD)/tb$(1) -o Vtb $(FEC_DEFINES_$(1)) \
                -f $(FEC_RTL_$(1)) $(FEC_MACROS) -f $(FEC_TB_LIST) \
                $(abspath $(FEC_MODEL_LIB)) -LDFLAGS -lm \
-               -MAKEFLAGS OPT_FAST=$(FEC_OPT) -MAKEFLAGS OPT_GLOBAL=$(FEC_OPT)
+               -MAKEFLAGS OPT_FAST=$(FEC_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(FEC_OPT_$(1))
 
 FEC_BINARY = $(FEC_BUILD)/tb$(1)/Vtb
 FEC_STAMP  = $(FEC_TEST_DIR)/tb$(1).built
@@ -81,11 +85,13 @@ FEC_TESTS_TWO := fec_smoke fec_syndrome_degree fec_gaps_dense fec_gaps_long
 FEC_TESTS_4 := $(foreach test,$(FEC_TESTS_EIGHT),$(foreach seed,$(FEC_SEEDS),$(test):$(seed))) \
                $(foreach test,$(FEC_TESTS_TWO),$(test):1 $(test):2)
 
-# Two lanes: the skew and lane order on eight seeds, the saturation of the
-# narrowed counters, and one seed of the tests that the lane count shapes
+# Two lanes: the skew and lane order on eight seeds, and one seed of the
+# tests that the lane count shapes. The narrowed bench runs the saturation.
 FEC_TESTS_2 := $(foreach seed,$(FEC_SEEDS),fec_skew_random:$(seed)) \
-               $(foreach test,fec_smoke fec_saturation fec_skew_max fec_skew_over fec_restart \
+               $(foreach test,fec_smoke fec_skew_max fec_skew_over fec_restart \
                  fec_random_errors fec_latency fec_registers,$(test):1)
+
+FEC_TESTS_2s := fec_saturation:1 fec_saturation:2
 
 # Runs that fail for a known reason, by label
 FEC_KNOWN_FAIL ?=
