@@ -244,10 +244,10 @@ controller then takes the next tag as the first of an attempt, and the tag's
 clock as clock 0 of the attempt. Tags accepted in the same clock are taken
 together. The attempt succeeds when every lane has delivered one tag with the
 first tag's count by clock ``SKEW_WORDS``. It fails with one skew error when a
-tag of another count arrives, when a lane delivers a second tag, or when clock
-``SKEW_WORDS`` passes without a tag of every lane. After a failure the
+tag of another count arrives, when a lane delivers a second tag, or when a lane
+has delivered no tag by the end of clock ``SKEW_WORDS``. After a failure the
 controller takes the next tag that arrives in a later clock as a new first
-tag. An attempt is dropped without a skew error when a lane leaves locked or
+tag, so a tag one clock over the limit opens the next attempt. An attempt is dropped without a skew error when a lane leaves locked or
 at ``CTRL.RESTART``. A lane's skew is the number of clocks between clock 0 and
 its own tag, and ``LANE_STATUS.SKEW`` shows the skews of the last attempt that
 succeeded.

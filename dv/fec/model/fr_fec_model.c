@@ -414,6 +414,14 @@ static void succeed(fec_model_t *m) {
   m->speculate_until = -1;
 }
 
+/* An attempt fails at its clock SKEW_WORDS, after that clock's tags, when a
+ * lane has given none */
+static void attempt_timeout(fec_model_t *m) {
+  if (m->align_state == ALIGN_ATTEMPT && m->edge >= m->attempt_start + m->skew_words) {
+    skew_error(m);
+  }
+}
+
 static void align_step(fec_model_t *m) {
   int all_locked, complete;
   unsigned tagged = 0;
@@ -438,11 +446,10 @@ static void align_step(fec_model_t *m) {
       undecidable(m, "a tag arrived inside the guard of the lane map completing");
     }
   }
-  if (m->align_state == ALIGN_ATTEMPT && m->edge > m->attempt_start + m->skew_words) {
-    skew_error(m);
+  if (!tagged) {
+    attempt_timeout(m);
     return;
   }
-  if (!tagged) return;
   if (m->align_state == ALIGN_IDLE) {
     if (m->edge - m->complete_edge <= LANE_GUARD) {
       undecidable(m, "a tag arrived inside the guard of the lane map completing");
@@ -464,7 +471,11 @@ static void align_step(fec_model_t *m) {
     m->attempt_lanes |= 1u << p;
     m->attempt_tag_edge[p] = m->edge;
   }
-  if (m->attempt_lanes == (1u << m->lanes) - 1) succeed(m);
+  if (m->attempt_lanes == (1u << m->lanes) - 1) {
+    succeed(m);
+    return;
+  }
+  attempt_timeout(m);
 }
 
 /* ----------------------------------------------------------------------------
