@@ -39,7 +39,7 @@ The features below are built and tested in this release.
 | Monitor | PRBS31 checker with self-seeding and reseed on bad words, saturating counters with an atomic snapshot |
 | Registers | APB4 with zero wait states except histogram reads, shadowed datapath settings moved by `CTRL.APPLY` onto one word boundary (adapted fields excepted), datapath reset |
 | Ingress slip stage | A forward slip drops the duplicated sample and valid for one clock when the buffer runs short, a backward slip is counted |
-| Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, an integral held on closed words (`KI_OPEN`) and a vote only after a run of open words (`VOTE_WORDS`), both on by default (on PAM4 only at 128 symbols, `PAM4_ONLY`), lock indicator, manual mode with takeover, slip tracker with the two-UI window |
+| Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, an integral held on closed words (`KI_OPEN`) and a vote only after a run of open words (`VOTE_WORDS`), both on by default (on PAM4 only at 128 symbols, `PAM4_ONLY`), lock indicator, manual mode with takeover, slip tracker with the two-UI window, and a 23-update hold of the loop across a line-code switch |
 | Adaptation | Sign-sign LMS on the seven non-cursor FFE taps (the first pre-cursor tap frozen while the loop is closed), `h1`, `a`, four level estimates that set the thresholds as midpoints, and the AGC gain, from one decimated sample a word at a rotating slot, 16-bit accumulators with programmable steps, the whole set landing at one edge, live values readable |
 | Eye histogram | 1,024 bins of 32 bits by decision and compensated sample, one sample a word, read-modify-write over three stages with a bypass against every write in flight, four 128 x 64 1R1W register-file macros behind the RAM wrapper, freeze, clear by an address walk, reads with one wait state |
 
@@ -80,7 +80,7 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 290 runs at 16 symbols, 81 at 128 and 14 in the simulator, all passing but `tb128/tb_cdr_line_code:3`, a known failure (418 runs of `make test` in all) | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 292 runs at 16 symbols, 96 at 128 and 14 in the simulator, all passing | `make test` |
 | Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), all passing | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
 | Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
@@ -94,7 +94,7 @@ Each figure below names the make target that measured it.
 | Bring-up with the loop, the vote and every adapted value at their reset values, from a mistuned set and a random phase at +-200 ppm | 16 of 16 runs at 16 symbols lock and converge with no cycle slip after the first lock (largest error after lock 0.0079 to 0.0142 UI, RMS 0.0027 to 0.0037 UI), and the four convergence tests pass at the reset values with no slip at 16 and 128 symbols | `make test` (`tb_adapt_lock_plus`, `tb_adapt_lock_minus`, `tb_adapt_pam4` and the other three) |
 | The same bring-up in the model at 128 symbols, 4 modes, 8 seeds and 3 start phases at 0 ppm, and 4 modes and 8 seeds at +-200 ppm | 0 of 96 starts slip and 0 of 64 runs fail to hold lock | Loop simulation in the model, outside `make` |
 | Clock recovery against a reference written in the testbench from the specification: lock at +-200 ppm in PAM4 and NRZ, the guards at their reset and other values, a closed eye, manual mode and takeover, datapath resets, `FREQ` saturation and the five rules of the vote and the datapath reset | 64 runs at 16 symbols and 1 at 128, all passing, with `pi_code` compared at every edge and every loop register read compared | `make test` (`tb_cdr_spec_*`) |
-| Loop guards across PAM4 and NRZ switches under the running loop, `PAM4_ONLY` set and cleared | 8 of 8 runs at 16 symbols pass, bit-exact against the model, with the guards of every update following the word's own line code. The run at 128 symbols is a known failure (known issues) | `make test` (`tb_cdr_line_code`) |
+| Line-code switches between PAM4 and NRZ under the running loop, twelve switches 150 to 400 clocks apart, `PAM4_ONLY` at its reset value (`tb_cdr_line_code`) and cleared once locked (`tb_cdr_line_code_toggle`) | 16 of 16 runs at 128 symbols pass, bit-exact against the model, with every update of a switch inside its 23-edge hold: lock read at clock 925 to 975, largest error after it 0.024 to 0.029 UI, RMS 0.0078 to 0.0079 UI, no sampler move. 10 of 10 runs at 16 symbols pass (largest error 0.023 to 0.033 UI, RMS 0.0038 to 0.0043 UI) | `make test` (`tb_cdr_line_code`, `tb_cdr_line_code_toggle`) |
 | `FREQ` saturation | Both limits (-2^19 and 2^19-1) reached and held in the RTL, bit-exact against the model | `make test` (`tb_freq_saturation`) |
 | Path-metric spread driven by the derivation of the bound (largest `a`, full-scale samples, one change of `a`) | Largest spread 8,395 against the bound of 12,288. One step can add at most 9,600, and only to a set already that far apart | `make test` (`tb_mlse_spread`) |
 | Loop latency from the code register through the AFE and back | 11 clocks to the newest samples of a word, 12 to the samples held in the alignment buffer | `make test` (`tb_loop_latency`) |
@@ -129,10 +129,10 @@ missed target and every known weakness, one line each.
 | Item | Kind | Reason |
 |---|---|---|
 | No symbol lost across interpolator wraps | Missed requirement | The stated rates and ports conflict. At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
-| Line-code switches at 128 symbols | Failing test | `tb_cdr_line_code:3` (in `TB_KNOWN_FAIL`) switches between PAM4 and NRZ twelve times, 150 to 400 clocks apart, under the running loop. With `PAM4_ONLY` set the phase error reaches 0.107 UI, and with it cleared the phase rotates by half a UI after two of the switches (RMS 0.136 UI against the 1/32 UI of the lock target). The design stays bit-exact with the model. At 16 symbols the error reaches 0.067 UI and the test passes on 8 seeds |
 | Symbols during acquisition | Weakness | Before lock the sampling phase rotates past half a UI without a slip, so symbols are skipped or repeated (16 and 10 in `tb_drift_loss` at 128 symbols). At 16 symbols the slower pull-in can also cross the slip window for some channel delays (loop simulation) |
 | Bring-up from a mistuned set at 128 symbols | Weakness | The guards (`KI_OPEN`, `VOTE_WORDS` 8 on PAM4) remove the phase rotation in every start of the tests and of the model sweep, but a wider model sweep of 64 further starts found one PAM4 MLSE start (seed 10, start phase 0.7, 0 ppm) with 2 backward slips, from long passages that vote while the eye is still mistuned. No `VOTE_WORDS` value from 6 to 12 removes it |
-| Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
+| Vote noise margin | Weakness | In the loop simulation of the model (`dv/model/fr_target_noise.c`, run by hand outside `make`), with every loop setting at its reset value, 8 seeds at +-200 ppm, the lock target is met on every seed up to a slicer SER of 1.2e-2 at 128 symbols (1 of 8 at 1.7e-2, none above) and 8.1e-3 at 16 symbols (7 of 8 at 1.3e-2, 5 of 8 at 2.4e-2, 1 of 8 at 3.2e-2) |
+| NRZ acquisition with `PAM4_ONLY` cleared at 128 symbols | Weakness | In the loop simulation 0 of 8 seeds lock in NRZ within 3,000 clocks at +-200 ppm with `PAM4_ONLY` cleared from the start, because NRZ passages last 4 to 6 words against `VOTE_WORDS` of 8. With a lower `VOTE_WORDS` the phase stalls about 0.3 UI off. `tb_cdr_line_code_toggle` therefore locks with the bit set and clears it before the first switch |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Timing margin at 128 symbols | Weakness | Every unit keeps at least 133 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 56 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
