@@ -343,9 +343,10 @@ changed rules against the requirements and the specification.
        switches the line code both ways under the running loop with
        ``PAM4_ONLY`` set and clear, checks the held integral and the vote of
        every update against the word's own line code, and counts the updates
-       that the active mode would have judged otherwise. The run at 128
-       symbols stays bit-exact but misses its phase check and is a known
-       failure (README). ``a_nrz_with_word`` checks the detector stages
+       that the active mode would have judged otherwise. At 128 symbols the
+       run now passes, because every update that would judge a word of the
+       replaced line code falls inside the hold of L10. ``a_nrz_with_word``
+       checks the detector stages
    * - L6
      - The bring-up text gave a passage of at least 17 words at 16 symbols,
        while ``VOTE_WORDS`` resets to 24 there
@@ -384,6 +385,19 @@ changed rules against the requirements and the specification.
        ``tb_cdr_spec_close_lowered``, ``tb_cdr_spec_vote_off``,
        ``tb_cdr_spec_release`` and ``tb_cdr_spec_dp_reset`` against the
        testbench's reference of the specification
+
+   * - L10
+     - A PAM4 word sliced as NRZ, or the reverse, near a line-code switch
+       closes the eye and biases the detector sum by about -28 a symbol, so
+       six such words kick the phase and end the locked passage, and the next
+       switch fires a false vote (0.107 UI of error and a half-UI rotation at
+       128 symbols)
+     - High
+     - An APPLY that changes ``MODE.NRZ`` holds the loop for the next 23
+       updates (``SWITCH_HOLD``, section 6.6), which take no word and leave
+       ``FREQ``, the vote state and ``CDR_LOCKED`` as they stand
+     - ``tb_cdr_line_code`` and ``tb_cdr_line_code_toggle`` on 8 seeds at 128
+       symbols, with every update checked against the hold
 
 5 Review of the FEC decoder plan
 ================================

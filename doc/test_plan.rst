@@ -494,8 +494,10 @@ takes the reading below, and a ``tb_cdr_spec_`` test of its own checks it.
      - ``tb_cdr_spec_freq_saturation``
      - None
    * - Guards of each word by its own line code across PAM4 and NRZ switches
-       under the running loop, ``PAM4_ONLY`` set and cleared
-     - ``tb_cdr_line_code`` (8 seeds at 16 symbols, seed 3 at 128)
+       under the running loop, and the hold of the loop across each switch,
+       ``PAM4_ONLY`` at its reset value and cleared once locked
+     - ``tb_cdr_line_code`` (8 seeds at 128 symbols and 8 at 16) and
+       ``tb_cdr_line_code_toggle`` (8 seeds at 128 symbols and 2 at 16)
      - None
    * - The readings of the table above
      - ``tb_cdr_spec_exit_sign``, ``tb_cdr_spec_close_lowered``,
@@ -503,10 +505,7 @@ takes the reading below, and a ``tb_cdr_spec_`` test of its own checks it.
      - None
 
 The mistuned bring-up tests run at 16 symbols. At 128 symbols
-``tb_adapt_pam4_mlse`` runs on seed 3 with no slip allowed, and
-``tb_cdr_line_code`` on seed 3 is a known failure in ``TB_KNOWN_FAIL``
-(the phase rotates when the line code switches every 150 to 400 clocks with
-``PAM4_ONLY`` cleared).
+``tb_adapt_pam4_mlse`` runs on seed 3 with no slip allowed.
 
 3.10 Adaptation and eye histogram
 ---------------------------------
