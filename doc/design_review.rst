@@ -385,7 +385,6 @@ changed rules against the requirements and the specification.
        ``tb_cdr_spec_close_lowered``, ``tb_cdr_spec_vote_off``,
        ``tb_cdr_spec_release`` and ``tb_cdr_spec_dp_reset`` against the
        testbench's reference of the specification
-
    * - L10
      - A PAM4 word sliced as NRZ, or the reverse, near a line-code switch
        closes the eye and biases the detector sum by about -28 a symbol, so
