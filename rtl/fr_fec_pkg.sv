@@ -29,7 +29,7 @@ package fr_fec_pkg;
 
   // Counter widths. A narrower build lets a test reach saturation.
   localparam int COUNTER_W = `FR_FEC_COUNT_W;
-  localparam int BITS_COUNTER_W = COUNTER_W == 32 ? 48 : COUNTER_W;
+  localparam int BITS_COUNTER_W = COUNTER_W == 32 ? 48 : COUNTER_W + 8;
 
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int FIFO_ADDR_W = $clog2(FIFO_DEPTH);

@@ -112,7 +112,7 @@ package fr_fec_tb_pkg;
   localparam int CHUNKS = (DECODER_BITS + 31) / 32;
   localparam int LANE_CHUNKS = LANE_BITS / 32;
   localparam int COUNTER_W = `FR_FEC_TB_COUNT_W;
-  localparam int BITS_COUNTER_W = COUNTER_W == 32 ? 48 : COUNTER_W;
+  localparam int BITS_COUNTER_W = COUNTER_W == 32 ? 48 : COUNTER_W + 8;
 
   // Clocks the block may take beyond the model's timing, as in the model
   localparam int LANE_GUARD = 24;
