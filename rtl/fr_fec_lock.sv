@@ -65,19 +65,24 @@ module fr_fec_lock
   // --------------------------------------------------------------------------
   // Period
   // --------------------------------------------------------------------------
-  // The period is held while a marker is expected, because a RESTART takes
-  // new settings a few edges before its search command reaches the lane.
+  // The period is taken once out of reset and then at each search command,
+  // because a RESTART changes the settings some edges before its command
+  // reaches the lane, and a marker found in between must keep the period it
+  // was found with.
   distance_t period;
   distance_t period_less_word;
+  logic      period_taken;
   logic      armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period           <= '0;
       period_less_word <= '0;
-    end else if (!armed) begin
+      period_taken     <= 1'b0;
+    end else if (search || !period_taken) begin
       period           <= period_bits(cfg.am_period);
-      period_less_word <= period - distance_t'(LANE_BITS);
+      period_less_word <= period_bits(cfg.am_period) - distance_t'(LANE_BITS);
+      period_taken     <= 1'b1;
     end
   end
 
