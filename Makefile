@@ -606,4 +606,6 @@ include dv/fec/fec.mk
 include syn/fec_synth.mk
 
 lint: fec-lint
+test: fec-test
 elab: fec-elab
+formal: fec-formal
