@@ -59,16 +59,17 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt` |
-| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator |
-| `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
+| `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, and on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`) |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
+| `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
-| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, then the FEC decoder's proofs (`fec-formal`) |
 | `mutants` | 30 planted one-line RTL faults, shared among the units by size, on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 | `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
 
-The RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`. The C model and
+The receiver's RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`, and
+the FEC decoder's in `rtl/fr_fec_top_4.f` and `rtl/fr_fec_top_2.f`. The C model and
 the testbench are in `dv/`, the register header for software is
 `include/fr_regs.h`, and the constraints are in `syn/`. The commands and
 versions of the synthesis, simulation, layout and equivalence tools are in
@@ -153,4 +154,80 @@ missed target and every known weakness, one line each.
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
 | CI time on two cores | Weakness | The two-core clean-clone run took 1 h 32 min, inside the two-hour CI limit with 28 min to spare, not a wide margin. Lint took about 6 min, the builds about 32 min (the 128-symbol top level and MLSE unit testbench 1,331 s and 975 s side by side), the test runs and coverage about 31 min, the proofs 3 min and the mutants 23 min |
-| FEC decoder in integration | Not yet in CI | The FEC decoder (`fr_fec_top`, `doc/fec_interface.rst`) is on main with its units, model, top-level, unit and system testbenches and proofs. `make lint` and `make elab` check it. Its tests, coverage, proofs and mutants are not yet part of `make test`, `coverage`, `formal` and `mutants`, and no figure of it is claimed here |
+
+## FEC decoder
+
+The FEC decoder, `fr_fec_top`, is the second block of this repository. It sits
+behind four receiver lanes, finds the alignment marker of every lane, removes
+the skew between them, restores the lane order and decodes two interleaved
+RS(544,514) codewords over GF(2^10) for every codeword pair. It runs on the
+receiver's clock with its own APB4 port. Its ports, registers, line format and
+rules are specified in `doc/fec_interface.rst`, and its register header is
+`include/fr_fec_regs.h`.
+
+```
+                  +-------------------------------------------------------------------+
+ lane_valid, ---->| LOCK x4: sync search at 256 offsets, confirm, track, slip ---> tags |
+ lane_data        |    |                                                      |        |
+ 4 x 256 bit      |    v                                                      v        |
+                  | DESKEW: 4 FIFOs 128 x 256, alignment controller (marker counts),   |
+                  |         window shift by bit offset, lane reorder                   |
+                  |    |                                                               |
+                  |    v                                                               |
+                  | GEARBOX: 17-unit slices, pair and marker framing, discard          |
+                  |    |  68 units a clock                                             |
+                  |    +--> SYNDROME A, B --> KEY EQUATION A, B (riBM, 2 engines)      |
+                  |    |                          --> CHIEN A, B (root count, Forney)   |
+                  |    v                                      |                        |
+                  | CORRECT: data delay 64 x 1360, XOR, flags <-+ -------------------->|--> fec_valid, fec_data,
+                  | REGS: settings, status, counters, histogram, snapshot              |    fec_start, fec_marker,
+ apb_req/rsp <--->|                                                                    |    fec_uncorrectable
+                  +-------------------------------------------------------------------+
+```
+
+### Features
+
+The features below are built and tested in this release.
+
+| Unit | Function |
+|---|---|
+| Marker lock | One a lane: exact 40-bit sync search at all 256 bit offsets of a word, whole-marker checks with `MARKER.TOLERANCE` over a 375-bit window of two words, `CONFIRM` and `LOSS` counts, slips of 1 to 4 bits found at once, tags with the FIFO address, offset and marker count |
+| Deskew | Four 128 x 256 FIFOs behind the RAM wrapper, the alignment controller with marker counts and `SKEW_WORDS` (96), ends of alignment on unlock, FIFO overflow, a run of uncorrectable pairs or `RESTART`, the window shift by bit offset and the lane reorder by lane number |
+| Gearbox | 256-bit aligned lane words to 17-unit slices, pair and marker-pair framing, the discard of a pair being gathered |
+| Syndrome | 30 syndromes by Horner's rule over 68 symbols a clock, one unit a codeword |
+| Key equation | Reformulated inversionless Berlekamp-Massey, two iterations a clock, two engines taken in turn at four lanes |
+| Chien and Forney | Root count over the 544 positions with the correctable rule of section 6.1 of the specification, and error values from riBM's evaluator with the X^30 factor folded into the Chien constants, 68 positions a clock |
+| Correction | 64 x 1360 data delay, correction under `CTRL.CORRECT`, the uncorrectable flags under `CTRL.INDICATE` on every word of a pair, the discard of a pair being gathered |
+| Registers and statistics | APB4 with zero wait states, settings taken at `RESTART` and reset release, lane status, saturating counters with an atomic snapshot, and a histogram of codewords by the number of symbols corrected |
+
+### Measured results
+
+Each figure below names the make target that measured it.
+
+| Result | Figure | Target |
+|---|---|---|
+| Top-level tests against the C model (transmit side, encoder, independent decoder, alignment, counters), 28 tests at 4 lanes on 8 seeds (4 on 2 seeds), 10 at 2 lanes | All 218 runs and the model's self-test pass | `make test` (`fec-test-top`) |
+| Random errors of 0 to 15 symbols a codeword | Every codeword corrected | `make test` (`fec_random_errors`) |
+| 16 to 40 symbol errors | Every decoded codeword re-encoded and checked against the distance rule, flagged uncorrectable otherwise | `make test` (`fec_many_errors`, and `count_high` of the decoder unit testbench) |
+| Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
+| Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
+| Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
+| Design review case F1 (lambda of degree 1 below a register length of 2) | Uncorrectable, data passed as received | `make test` (`short_locator`, `fec_syndrome_degree`) |
+| Unit testbenches of the marker lock, gearbox, deskew, registers and core | All pass at 4 and 2 lanes, and one run of each in the simulator | `make test` (`fec-test-lock`, `fec-test-gearbox`, `fec-unit-deskew`, `fec-test-regs`, `fec-test-smoke`) |
+| Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
+| Gearbox delivers every unit once and in order | Proved by k-induction (depth 2) at 2 lanes, with a cover task | `make formal` (`fec-formal-gearbox`) |
+| Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
+| Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
+| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 565,006 cells and 38 register-file macros, worst register-endpoint slack 70 ps (`fr_fec_chien`), layout estimate -12 ps | `make fec-synth` (outside CI) |
+
+### Known issues
+
+| Item | Kind | Reason |
+|---|---|---|
+| FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
+| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. On the loaded 8-core machine its top-level runs took 2,258 s of run time, so the share is estimated near or above its 35-minute limit once coverage and mutants join |
+| FEC timing margin | Missed target | `make fec-synth` gives a layout estimate of -12 ps at unit ports (`fr_fec_chien` to its error values, the lock's tag, the key crossing), while every register endpoint keeps 70 ps |
+| Receivers into the decoder | Not built | No test yet runs receivers locked on their channels into the decoder |
+| Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
+| Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
+| FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
