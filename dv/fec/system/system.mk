@@ -1,0 +1,156 @@
+# ============================================================================
+# system.mk
+# System test of four receivers feeding the FEC decoder
+# ============================================================================
+
+FEC_SYSTEM_MAKEFILE := $(lastword $(MAKEFILE_LIST))
+
+# ----------------------------------------------------------------------------
+# Sources and folders
+# ----------------------------------------------------------------------------
+VERILATOR          ?= verilator
+FEC_SYSTEM_CC      ?= gcc
+FEC_SYSTEM_CFLAGS  ?= -O2 -Wall
+FEC_SYSTEM_JOBS    ?= 2
+FEC_SYSTEM_OPT     ?= -O1
+
+FEC_SYSTEM_BUILD   ?= build/fec/system
+FEC_SYSTEM_RESULTS := $(FEC_SYSTEM_BUILD)/results
+FEC_SYSTEM_RX      ?= rtl/fr_top_16.f
+FEC_SYSTEM_FEC     ?= rtl/fr_fec_top_4.f
+FEC_SYSTEM_WAIVE   ?= rtl/fr_lint.vlt $(wildcard rtl/fr_fec_lint.vlt)
+FEC_SYSTEM_MACROS  ?= dv/macro/fakeregfile_128x64.v
+FEC_SYSTEM_LIST    := dv/fec/system/system.f
+FEC_SYSTEM_SV      := dv/fec/system/tb_fec_system.sv
+
+# The receiver model gives the channels and AFEs, and the FEC model the lane
+# streams and the code. Both are C, compiled with gcc into one library with
+# the glue of this test.
+FEC_SYSTEM_RX_MODEL  ?= dv/model
+FEC_SYSTEM_FEC_MODEL ?= dv/fec/model
+FEC_SYSTEM_RX_SRC    := $(filter-out $(wildcard $(FEC_SYSTEM_RX_MODEL)/fr_target_*.c), \
+                          $(wildcard $(FEC_SYSTEM_RX_MODEL)/*.c))
+FEC_SYSTEM_FEC_SRC   := $(filter-out %_selftest.c,$(wildcard $(FEC_SYSTEM_FEC_MODEL)/*.c))
+FEC_SYSTEM_GLUE      := dv/fec/system/fec_system_dpi.c
+FEC_SYSTEM_HEADERS   := $(wildcard include/*.h $(FEC_SYSTEM_RX_MODEL)/*.h $(FEC_SYSTEM_FEC_MODEL)/*.h)
+FEC_SYSTEM_INCLUDES  := -Iinclude -I$(FEC_SYSTEM_RX_MODEL) -I$(FEC_SYSTEM_FEC_MODEL)
+
+FEC_SYSTEM_OBJ := $(patsubst %.c,$(FEC_SYSTEM_BUILD)/rx/%.o,$(notdir $(FEC_SYSTEM_RX_SRC))) \
+                  $(patsubst %.c,$(FEC_SYSTEM_BUILD)/fec/%.o,$(notdir $(FEC_SYSTEM_FEC_SRC))) \
+                  $(FEC_SYSTEM_BUILD)/fec_system_dpi.o
+FEC_SYSTEM_LIB := $(FEC_SYSTEM_BUILD)/libfec_system.a
+FEC_SYSTEM_BIN := $(FEC_SYSTEM_BUILD)/tb/Vtb_fec_system
+
+$(FEC_SYSTEM_BUILD)/rx/%.o: $(FEC_SYSTEM_RX_MODEL)/%.c $(FEC_SYSTEM_HEADERS)
+	@mkdir -p $(@D)
+	$(FEC_SYSTEM_CC) $(FEC_SYSTEM_CFLAGS) -fPIC $(FEC_SYSTEM_INCLUDES) -c -o $@ $<
+
+$(FEC_SYSTEM_BUILD)/fec/%.o: $(FEC_SYSTEM_FEC_MODEL)/%.c $(FEC_SYSTEM_HEADERS)
+	@mkdir -p $(@D)
+	$(FEC_SYSTEM_CC) $(FEC_SYSTEM_CFLAGS) -fPIC $(FEC_SYSTEM_INCLUDES) -c -o $@ $<
+
+$(FEC_SYSTEM_BUILD)/fec_system_dpi.o: $(FEC_SYSTEM_GLUE) $(FEC_SYSTEM_HEADERS)
+	@mkdir -p $(@D)
+	$(FEC_SYSTEM_CC) $(FEC_SYSTEM_CFLAGS) -fPIC $(FEC_SYSTEM_INCLUDES) -c -o $@ $<
+
+$(FEC_SYSTEM_LIB): $(FEC_SYSTEM_OBJ)
+	rm -f $@
+	ar rcs $@ $^
+
+# ----------------------------------------------------------------------------
+# Bench
+# ----------------------------------------------------------------------------
+# The two file lists share the package and the wrappers, and the bench reads
+# one list made of both with every repeated line dropped.
+FEC_SYSTEM_FILES := $(FEC_SYSTEM_BUILD)/files.f
+
+FEC_SYSTEM_VERILATE = $(VERILATOR) --binary --timing --assert -j $(FEC_SYSTEM_JOBS) -Wno-fatal \
+                      --x-assign unique --x-initial unique --top-module tb_fec_system \
+                      -Mdir $(FEC_SYSTEM_BUILD)/tb -o Vtb_fec_system $(FEC_SYSTEM_WAIVE) \
+                      -f $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_MACROS) -f $(FEC_SYSTEM_LIST) \
+                      $(abspath $(FEC_SYSTEM_LIB)) -LDFLAGS -lm \
+                      -MAKEFLAGS OPT_FAST=$(FEC_SYSTEM_OPT) -MAKEFLAGS OPT_GLOBAL=$(FEC_SYSTEM_OPT)
+
+$(FEC_SYSTEM_FILES): $(FEC_SYSTEM_RX) $(FEC_SYSTEM_FEC)
+	@mkdir -p $(@D)
+	awk '!/^[ \t]*(\/\/|$$)/ && !seen[$$0]++' $^ > $@
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# Each run is recorded with its result and seconds. A run passes when the
+# bench exits 0 and its log holds the line of a passed test. fec_system takes
+# the marker period at a RESTART before any lane word, and fec_system_late
+# only at the RESTART after the receivers have locked.
+FEC_SYSTEM_TESTS ?= fec_system:1 fec_system:2 fec_system_late:1
+
+FEC_SYSTEM_RECORD = record() { \
+                      label=$$1; line=$$2; shift 2; \
+                      log=$(FEC_SYSTEM_BUILD)/$$(echo $$label | tr '/:' '__').log; \
+                      start=$$(date +%s); \
+                      if "$$@" > $$log 2>&1 && grep -q "^$$line" $$log; then \
+                        result=pass; \
+                      else \
+                        result=fail; \
+                      fi; \
+                      seconds=$$(( $$(date +%s) - start )); \
+                      echo "$$label $$result $$seconds" >> $(FEC_SYSTEM_RESULTS); \
+                      printf '  %-36s %-4s %5d s\n' "$$label" $$result $$seconds; \
+                    }
+
+fec_system_test = $(firstword $(subst :, ,$(1)))
+fec_system_seed = $(lastword $(subst :, ,$(1)))
+
+FEC_SYSTEM_LABELS  := $(addprefix system/,$(FEC_SYSTEM_TESTS))
+FEC_SYSTEM_TARGETS := $(addprefix fec-system-run/,$(subst :,.,$(FEC_SYSTEM_TESTS)))
+
+# $(call FEC_SYSTEM_RUN,TEST:SEED)
+define FEC_SYSTEM_RUN
+fec-system-run/$(subst :,.,$(1)): $(FEC_SYSTEM_BUILD)/built
+	@$$(FEC_SYSTEM_RECORD); record system/$(1) \
+	  "TEST PASSED $(call fec_system_test,$(1)) $(call fec_system_seed,$(1))" \
+	  $(FEC_SYSTEM_BIN) +test=$(call fec_system_test,$(1)) +seed=$(call fec_system_seed,$(1)) \
+	  +verilator+seed+$(call fec_system_seed,$(1)) +verilator+rand+reset+2
+endef
+
+$(foreach word,$(FEC_SYSTEM_TESTS),$(eval $(call FEC_SYSTEM_RUN,$(word))))
+
+# A failed build leaves no binary, so its runs fail too
+$(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV)
+	@rm -f $(FEC_SYSTEM_BIN); start=$$(date +%s); \
+	if $(FEC_SYSTEM_VERILATE) > $(FEC_SYSTEM_BUILD)/build.log 2>&1; then \
+	  printf '  %-36s %-4s %5d s\n' "build system" done $$(( $$(date +%s) - start )); \
+	else \
+	  echo "  build system failed, see $(FEC_SYSTEM_BUILD)/build.log"; \
+	  tail -20 $(FEC_SYSTEM_BUILD)/build.log; \
+	fi; \
+	touch $@
+
+# ----------------------------------------------------------------------------
+# Step
+# ----------------------------------------------------------------------------
+.PHONY: fec-test-system fec-system-runs fec-system-summary $(FEC_SYSTEM_TARGETS)
+
+fec-test-system:
+	@mkdir -p $(FEC_SYSTEM_BUILD); rm -f $(FEC_SYSTEM_BUILD)/built; : > $(FEC_SYSTEM_RESULTS)
+	@$(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) -k -j $(FEC_SYSTEM_JOBS) \
+	  fec-system-runs; \
+	status=$$?; \
+	$(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) fec-system-summary && exit $$status
+
+fec-system-runs: $(FEC_SYSTEM_TARGETS)
+
+# A run that left no result fails, and so does a step in which none ran
+fec-system-summary:
+	@passed=0; failed=0; blocking=0; \
+	for label in $(FEC_SYSTEM_LABELS); do \
+	  if ! grep -q "^$$label " $(FEC_SYSTEM_RESULTS); then \
+	    echo "FAILED: $$label (no result)"; blocking=$$((blocking + 1)); \
+	  fi; \
+	done; \
+	while read label result seconds; do \
+	  if [ $$result = pass ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); blocking=$$((blocking + 1)); echo "FAILED: $$label"; fi; \
+	done < $(FEC_SYSTEM_RESULTS); \
+	echo "fec-test-system: $$passed passed, $$failed failed"; \
+	[ $$passed -gt 0 ] && [ $$blocking -eq 0 ]
