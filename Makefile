@@ -601,3 +601,9 @@ pnr-netlist: pnr-synth
 # ----------------------------------------------------------------------------
 clean:
 	rm -rf $(BUILD)
+
+include dv/fec/fec.mk
+include syn/fec_synth.mk
+
+lint: fec-lint
+elab: fec-elab
