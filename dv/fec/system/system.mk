@@ -64,7 +64,13 @@ $(FEC_SYSTEM_LIB): $(FEC_SYSTEM_OBJ)
 # one list made of both with every repeated line dropped.
 FEC_SYSTEM_FILES := $(FEC_SYSTEM_BUILD)/files.f
 
+# Four receivers give about 180 MB of C++, nearly half of it in the MLSE's
+# add-compare-select units. Compiled in four groups it took about a tenth
+# less processor time than in the two hundred files written by default.
+FEC_SYSTEM_GROUPS ?= 4
+
 FEC_SYSTEM_VERILATE = $(VERILATOR) --binary --timing --assert -j $(FEC_SYSTEM_JOBS) -Wno-fatal \
+                      --output-groups $(FEC_SYSTEM_GROUPS) \
                       --x-assign unique --x-initial unique --top-module tb_fec_system \
                       -Mdir $(FEC_SYSTEM_BUILD)/tb -o Vtb_fec_system $(FEC_SYSTEM_WAIVE) \
                       -f $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_MACROS) -f $(FEC_SYSTEM_LIST) \
