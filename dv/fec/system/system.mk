@@ -106,20 +106,44 @@ FEC_SYSTEM_RECORD = record() { \
 
 fec_system_test = $(firstword $(subst :, ,$(1)))
 fec_system_seed = $(lastword $(subst :, ,$(1)))
+fec_system_args = +test=$(call fec_system_test,$(1)) +seed=$(call fec_system_seed,$(1))
+fec_system_pass = "TEST PASSED $(call fec_system_test,$(1)) $(call fec_system_seed,$(1))"
 
-FEC_SYSTEM_LABELS  := $(addprefix system/,$(FEC_SYSTEM_TESTS))
-FEC_SYSTEM_TARGETS := $(addprefix fec-system-run/,$(subst :,.,$(FEC_SYSTEM_TESTS)))
+# The simulator compiles and runs the bench in one step. The receivers start
+# from random two-state values, as in the receiver's own simulator runs, and
+# the FEC decoder starts unknown.
+ifndef SIM
+include tools/tools.mk
+endif
 
-# $(call FEC_SYSTEM_RUN,TEST:SEED)
-define FEC_SYSTEM_RUN
-fec-system-run/$(subst :,.,$(1)): $(FEC_SYSTEM_BUILD)/built
-	@$$(FEC_SYSTEM_RECORD); record system/$(1) \
-	  "TEST PASSED $(call fec_system_test,$(1)) $(call fec_system_seed,$(1))" \
-	  $(FEC_SYSTEM_BIN) +test=$(call fec_system_test,$(1)) +seed=$(call fec_system_seed,$(1)) \
+FEC_SYSTEM_C      := $(FEC_SYSTEM_RX_SRC) $(FEC_SYSTEM_FEC_SRC) $(FEC_SYSTEM_GLUE)
+FEC_SYSTEM_C_DIRS := include $(FEC_SYSTEM_RX_MODEL) $(FEC_SYSTEM_FEC_MODEL)
+
+# $(call FEC_SYSTEM_SIM_RUN,TEST:SEED)
+define FEC_SYSTEM_SIM_RUN
+fec-system-sim/$(subst :,.,$(1)): TB_TOP := tb_fec_system
+fec-system-sim/$(subst :,.,$(1)): TOP := fr_top
+fec-system-sim/$(subst :,.,$(1)): $(FEC_SYSTEM_FILES)
+	@$$(FEC_SYSTEM_RECORD); record system/sim/$(1) $(call fec_system_pass,$(1)) \
+	  $$(call SIM,$(FEC_SYSTEM_FILES) $(FEC_SYSTEM_LIST),$(FEC_SYSTEM_MACROS) $(FEC_SYSTEM_C),$\
+	  $(FEC_SYSTEM_C_DIRS),$(call fec_system_seed,$(1)),$(call fec_system_args,$(1)))
+endef
+
+# $(call FEC_SYSTEM_VERILATOR_RUN,TEST:SEED)
+define FEC_SYSTEM_VERILATOR_RUN
+fec-system-verilator/$(subst :,.,$(1)): $(FEC_SYSTEM_BUILD)/built
+	@$$(FEC_SYSTEM_RECORD); record system/verilator/$(1) $(call fec_system_pass,$(1)) \
+	  $(FEC_SYSTEM_BIN) $(call fec_system_args,$(1)) \
 	  +verilator+seed+$(call fec_system_seed,$(1)) +verilator+rand+reset+2
 endef
 
-$(foreach word,$(FEC_SYSTEM_TESTS),$(eval $(call FEC_SYSTEM_RUN,$(word))))
+$(foreach word,$(FEC_SYSTEM_TESTS),$(eval $(call FEC_SYSTEM_SIM_RUN,$(word))))
+$(foreach word,$(FEC_SYSTEM_TESTS),$(eval $(call FEC_SYSTEM_VERILATOR_RUN,$(word))))
+
+FEC_SYSTEM_SIM_LABELS       := $(addprefix system/sim/,$(FEC_SYSTEM_TESTS))
+FEC_SYSTEM_SIM_TARGETS      := $(addprefix fec-system-sim/,$(subst :,.,$(FEC_SYSTEM_TESTS)))
+FEC_SYSTEM_VERILATOR_LABELS := $(addprefix system/verilator/,$(FEC_SYSTEM_TESTS))
+FEC_SYSTEM_VERILATOR_TARGETS := $(addprefix fec-system-verilator/,$(subst :,.,$(FEC_SYSTEM_TESTS)))
 
 # A failed build leaves no binary, so its runs fail too
 $(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV)
@@ -133,23 +157,34 @@ $(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV
 	touch $@
 
 # ----------------------------------------------------------------------------
-# Step
+# Steps
 # ----------------------------------------------------------------------------
-.PHONY: fec-test-system fec-system-runs fec-system-summary $(FEC_SYSTEM_TARGETS)
+# fec-test-system runs every test in the simulator. fec-test-system-verilator
+# builds the bench in Verilator, which takes about nine minutes on two cores,
+# and runs every test there.
+.PHONY: fec-test-system fec-test-system-verilator fec-system-summary \
+        $(FEC_SYSTEM_SIM_TARGETS) $(FEC_SYSTEM_VERILATOR_TARGETS)
+
+# $(call FEC_SYSTEM_STEP,NAME,TARGETS,LABELS)
+FEC_SYSTEM_STEP = mkdir -p $(FEC_SYSTEM_BUILD); : > $(FEC_SYSTEM_RESULTS); \
+                  $(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) -k -j $(FEC_SYSTEM_JOBS) \
+                    $(2); \
+                  status=$$?; \
+                  $(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) fec-system-summary \
+                    FEC_SYSTEM_STEP_NAME=$(1) FEC_SYSTEM_STEP_LABELS="$(3)" && exit $$status
 
 fec-test-system:
-	@mkdir -p $(FEC_SYSTEM_BUILD); rm -f $(FEC_SYSTEM_BUILD)/built; : > $(FEC_SYSTEM_RESULTS)
-	@$(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) -k -j $(FEC_SYSTEM_JOBS) \
-	  fec-system-runs; \
-	status=$$?; \
-	$(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) fec-system-summary && exit $$status
+	@$(call FEC_SYSTEM_STEP,fec-test-system,$(FEC_SYSTEM_SIM_TARGETS),$(FEC_SYSTEM_SIM_LABELS))
 
-fec-system-runs: $(FEC_SYSTEM_TARGETS)
+fec-test-system-verilator:
+	@rm -f $(FEC_SYSTEM_BUILD)/built
+	@$(call FEC_SYSTEM_STEP,fec-test-system-verilator,$(FEC_SYSTEM_VERILATOR_TARGETS),$\
+	  $(FEC_SYSTEM_VERILATOR_LABELS))
 
 # A run that left no result fails, and so does a step in which none ran
 fec-system-summary:
 	@passed=0; failed=0; blocking=0; \
-	for label in $(FEC_SYSTEM_LABELS); do \
+	for label in $(FEC_SYSTEM_STEP_LABELS); do \
 	  if ! grep -q "^$$label " $(FEC_SYSTEM_RESULTS); then \
 	    echo "FAILED: $$label (no result)"; blocking=$$((blocking + 1)); \
 	  fi; \
@@ -158,5 +193,5 @@ fec-system-summary:
 	  if [ $$result = pass ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); blocking=$$((blocking + 1)); echo "FAILED: $$label"; fi; \
 	done < $(FEC_SYSTEM_RESULTS); \
-	echo "fec-test-system: $$passed passed, $$failed failed"; \
+	echo "$(FEC_SYSTEM_STEP_NAME): $$passed passed, $$failed failed"; \
 	[ $$passed -gt 0 ] && [ $$blocking -eq 0 ]
