@@ -80,6 +80,7 @@ FEC_STEP_RUN = mkdir -p $(FEC_STEP_DIR); \
 -include dv/fec/unit/gearbox/gearbox_unit.mk
 -include dv/fec/unit/deskew/deskew.mk
 -include dv/fec/unit/core_smoke/smoke.mk
+-include dv/fec/system/system.mk
 -include dv/fec/formal/formal.mk
 -include dv/fec/formal/gearbox/gearbox.mk
 -include dv/fec/formal/kes/kes.mk
@@ -87,7 +88,7 @@ FEC_STEP_RUN = mkdir -p $(FEC_STEP_DIR); \
 -include dv/fec/mutants/mutants.mk
 -include dv/fec/murphi/murphi.mk
 
-FEC_TEST_STEPS   += fec-test-lock fec-test-gearbox fec-unit-deskew
+FEC_TEST_STEPS   += fec-test-lock fec-test-gearbox fec-unit-deskew fec-test-system
 FEC_FORMAL_STEPS += fec-formal-gearbox
 
 # $(call FEC_SEQUENCE,NAME,STEPS): runs the steps one after another, each

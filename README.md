@@ -212,6 +212,7 @@ Each figure below names the make target that measured it.
 | Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
 | Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
 | Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
+| Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | 3 of 3 runs pass: every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run | `make test` (`fec-test-system`) |
 | Design review case F1 (lambda of degree 1 below a register length of 2) | Uncorrectable, data passed as received | `make test` (`short_locator`, `fec_syndrome_degree`) |
 | Unit testbenches of the marker lock, gearbox, deskew, registers and core | All pass at 4 and 2 lanes, and one run of each in the simulator | `make test` (`fec-test-lock`, `fec-test-gearbox`, `fec-unit-deskew`, `fec-test-regs`, `fec-test-smoke`) |
 | Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
@@ -227,7 +228,6 @@ Each figure below names the make target that measured it.
 | FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
 | FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. On the loaded 8-core machine its top-level runs took 2,258 s of run time, so the share is estimated near or above its 35-minute limit once coverage and mutants join |
 | FEC timing margin | Missed target | `make fec-synth` gives a layout estimate of -12 ps at unit ports (`fr_fec_chien` to its error values, the lock's tag, the key crossing), while every register endpoint keeps 70 ps |
-| Receivers into the decoder | Not built | No test yet runs receivers locked on their channels into the decoder |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
 | FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
