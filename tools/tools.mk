@@ -58,6 +58,13 @@ SIM = poppy sim $(addprefix -f ,$(1)) $(2) $(addprefix -I ,$(3)) \
 SIM_UNIT = poppy sim $(addprefix -f ,$(2)) $(3) $(addprefix -I ,$(4)) \
            $(addprefix +define+,$(5)) --top $(1) --seed $(6) $(7)
 
+# $(call SIM_UNIT_RANDOM,TOP,MODULE,FILE_LISTS,C_FILES,INCLUDE_DIRS,DEFINES,SEED,PLUSARGS)
+# A unit testbench whose unit (MODULE) starts from random two-state values
+# drawn by the seed, as in the Verilator runs.
+SIM_UNIT_RANDOM = poppy sim $(addprefix -f ,$(3)) $(4) $(addprefix -I ,$(5)) \
+                  $(addprefix +define+,$(6)) --top $(1) --seed $(7) \
+                  --two-state=random:$(7) --two-state-module $(2) $(8)
+
 # $(call GATE_SIM,TOP,FILES,FILE_LISTS,C_FILES,INCLUDE_DIRS,SEED,PLUSARGS)
 # A netlist with the kit's cell models, without their delays and timing
 # checks. Every register starts unknown.
