@@ -269,8 +269,8 @@ BUILD_STEP = build() { \
 # call Verilator without -j, and their compiles then take their slots from
 # the graph's job server, which keeps JOBS processes busy at any time and
 # bounds the builds in flight, and with them the memory, to JOBS.
-TEST_BENCHES := unit_mlse128 tb128 tb16 unit_mlse16 unit_slip128 unit_dfe unit_hist16 \
-                unit_adapt16 unit_adapt128 unit_hist128 unit_slip16 unit_counters unit_slip4
+TEST_BENCHES := unit_mlse128 tb16 unit_mlse16 unit_slip128 unit_dfe unit_hist16 unit_adapt16 \
+                unit_slip16 unit_counters unit_slip4
 
 BENCH_COMMAND_tb16          = $(call VERILATOR_TB,16)
 BENCH_COMMAND_tb128         = $(call VERILATOR_TB,128)
@@ -315,8 +315,8 @@ $(TEST_DIR)/%.built: $(TEST_DIR)/model.built
 	@$(BUILD_STEP); rm -f $(call bench_binary,$*); build $* $(BENCH_COMMAND_$*); touch $@
 
 # Unit testbenches, two seeds each except the DFE's
-UNIT_RUNS := $(foreach bench,mlse128 adapt128 hist128 slip128 mlse16 adapt16 hist16 slip16 slip4 \
-               counters,unit/$(bench):1 unit/$(bench):2)
+UNIT_RUNS := $(foreach bench,mlse128 slip128 mlse16 adapt16 hist16 slip16 slip4 counters,\
+               unit/$(bench):1 unit/$(bench):2)
 
 $(eval $(call TEST_RULE,unit/dfe,$(call bench_stamp,unit_dfe),PASS tb_dfe,\
   $(call bench_binary,unit_dfe) +verilator+seed+1 +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe)))
@@ -332,13 +332,28 @@ $(foreach target,$(TARGETS),$(eval $(call TEST_RULE,model/$(target),$(TEST_DIR)/
   sh -c '$(CC) $(CFLAGS) $(addprefix -I,$(C_INCLUDES)) -o $(MODEL_DIR)/$(target) \
   dv/model/$(target).c $(MODEL_LIB) -lm && exec $(MODEL_DIR)/$(target)')))
 
-# Top-level testbench in Verilator. Verilator takes a seed of 0 as a request
-# for a fresh one, so the seeds of the lists start at 1.
-$(foreach size,$(SIZES),$(foreach word,$(TB_TESTS_$(size)),$(eval $(call TEST_RULE,tb$(size)/$(word),\
-  $(call bench_stamp,tb$(size)),TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
-  $(call bench_binary,tb$(size)) $(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word))) \
+# Top-level testbench in Verilator at 16 symbols. Verilator takes a seed of 0
+# as a request for a fresh one, so the seeds of the lists start at 1.
+$(foreach word,$(TB_TESTS_16),$(eval $(call TEST_RULE,tb16/$(word),\
+  $(call bench_stamp,tb16),TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
+  $(call bench_binary,tb16) $(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word))) \
   +verilator+seed+$(call word_seed,$(word)) +verilator+rand+reset+2 \
-  $(call COVER_RUN,tb$(size)/$(word))))))
+  $(call COVER_RUN,tb16/$(word)))))
+
+# The 128-symbol top level and the 128-symbol adaptation and histogram benches
+# carry no coverage, so they run in the simulator, which compiles each run in
+# seconds where Verilator took about 20 minutes for the top level, and also
+# runs the long tests of the top level faster. The design starts from random
+# two-state values drawn by the seed, as in Verilator.
+$(foreach word,$(TB_TESTS_128),$(eval $(call TEST_RULE,tb128/$(word),,\
+  TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
+  $(call SIM,$(call RTL_LIST,128) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(strip \
+    $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
+
+$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/adapt128:$(seed),,PASS tb_adapt,\
+  $(call SIM_UNIT_RANDOM,tb_adapt,fr_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=128,$(seed),+seed=$(seed)))))
+$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/hist128:$(seed),,PASS tb_hist,\
+  $(call SIM_UNIT_RANDOM,tb_hist,fr_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=128,$(seed),+seed=$(seed)))))
 
 # Top-level testbench in the simulator, at 16 symbols, then the DFE, slip
 # stage, MLSE, adaptation and histogram unit testbenches there, one seed each
