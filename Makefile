@@ -134,6 +134,14 @@ UNIT_OPT      := -O1
 MLSE_UNIT_OPT := -O0
 VERILATOR_OPT  = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
 
+# Every build compiles Verilator's runtime library again with flags that most
+# builds share, so a compiler cache under the build folder serves the repeats
+# where ccache is installed. The cache starts empty in a fresh clone.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := ccache
+export CCACHE_DIR := $(abspath $(BUILD)/ccache)
+endif
+
 # Parallelism of a Verilator call made on its own. The test graph keeps the
 # grouping of the C++ files but leaves the compiles to its job server.
 VERILATOR_JOBS = -j $(JOBS)
