@@ -4,6 +4,8 @@
 # ============================================================================
 
 SHELL     := /bin/bash
+comma     := ,
+space     := $(subst ,, )
 TOP       := fr_top
 BUILD     := build
 SIZES     := 128 16
@@ -142,6 +144,16 @@ export OBJCACHE   := ccache
 export CCACHE_DIR := $(abspath $(BUILD)/ccache)
 endif
 
+# Benches of the mutant tests. The mutants reuse the unit testbench builds
+# (see Mutants below), which are therefore built with their C++ files kept
+# apart and the DFG pass off.
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_TESTS   := $(shell cut -f 6 $(MUTANT_TABLE) | tail -n +2)
+MUTANT_BENCHES := $(sort $(foreach test,$(filter tb%,$(MUTANT_TESTS)),$(firstword $(subst /, ,$(test)))) \
+                    $(foreach test,$(filter unit/%,$(MUTANT_TESTS)),unit_$(firstword $(subst :, ,$(notdir $(test))))))
+MUTANT_SHARED  := $(filter unit_%,$(MUTANT_BENCHES))
+MUTANT_OPTS     = $(if $(filter $(1),$(MUTANT_SHARED)),--output-groups 0 -fno-dfg)
+
 # Parallelism of a Verilator call made on its own. The test graph keeps the
 # grouping of the C++ files but leaves the compiles to its job server.
 VERILATOR_JOBS = -j $(JOBS)
@@ -152,7 +164,8 @@ VERILATOR_TB = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
                $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
                $(abspath $(MODEL_LIB)) -LDFLAGS -lm $(call VERILATOR_OPT,$(TB_OPT)) \
-               $(call COVER_OPTS,tb$(1))
+               $(call COVER_OPTS,tb$(1)) \
+               $(call MUTANT_OPTS,tb$(1))
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
 
@@ -166,7 +179,8 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
                 $(LINT_WAIVE) -f $(DFE_UNIT_LIST) \
                 $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                $(call COVER_OPTS,unit_dfe)
+                $(call COVER_OPTS,unit_dfe) \
+                $(call MUTANT_OPTS,unit_dfe)
 
 # Slip stage unit testbench, at the layout and product sizes and the size of
 # the proof
@@ -179,7 +193,8 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST) \
                  $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                 $(call COVER_OPTS,unit_slip$(1))
+                 $(call COVER_OPTS,unit_slip$(1)) \
+                 $(call MUTANT_OPTS,unit_slip$(1))
 
 # MLSE unit testbench at both sizes, with the model's sliding block over DPI
 MLSE_UNIT_LIST := dv/unit/mlse/mlse_unit.f
@@ -197,7 +212,8 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
                  $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
                  $(call VERILATOR_OPT,$(MLSE_UNIT_OPT)) \
-                 $(call COVER_OPTS,unit_mlse$(1))
+                 $(call COVER_OPTS,unit_mlse$(1)) \
+                 $(call MUTANT_OPTS,unit_mlse$(1))
 
 # Adaptation unit testbench, at the layout and product sizes
 ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
@@ -210,7 +226,8 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
                   $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST) \
                   $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                  $(call COVER_OPTS,unit_adapt$(1))
+                  $(call COVER_OPTS,unit_adapt$(1)) \
+                  $(call MUTANT_OPTS,unit_adapt$(1))
 
 # Histogram unit testbench, at the layout and product sizes
 HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
@@ -222,7 +239,8 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
                  $(LINT_WAIVE) -f $(HIST_UNIT_LIST) \
                  $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                 $(call COVER_OPTS,unit_hist$(1))
+                 $(call COVER_OPTS,unit_hist$(1)) \
+                 $(call MUTANT_OPTS,unit_hist$(1))
 
 # Counters unit testbench, at narrow widths that saturate in a short run
 COUNTERS_UNIT_LIST := dv/unit/counters/counters_unit.f
@@ -234,7 +252,8 @@ VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                      -Mdir $(COUNTERS_UNIT_DIR) -o Vtb_counters \
                      $(LINT_WAIVE) -f $(COUNTERS_UNIT_LIST) \
                      $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                     $(call COVER_OPTS,unit_counters)
+                     $(call COVER_OPTS,unit_counters) \
+                     $(call MUTANT_OPTS,unit_counters)
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
@@ -497,37 +516,52 @@ synth:
 # only what the fault changed. For that the files are kept apart (no output
 # groups), and the DFG pass is off because it numbers its temporaries across
 # the whole model, so one changed line would rename them in the shared header
-# and every file would recompile. The C++ is compiled at MUTANT_OPT, because
-# a full build takes far longer than the short tests.
-MUTANT_TABLE := dv/mutants/mutants.tsv
+# and every file would recompile.
+#
+# The unit testbenches of the mutants (MUTANT_SHARED) are built that way in
+# make test, and the mutants start from those builds. The top level gets an
+# unchanged build of its own in $(MUTANT_DIR), without coverage and compiled
+# at MUTANT_OPT, because its runs in make test were about 15% slower with the
+# files apart and the DFG pass off, which cost more than this build.
 MUTANT_DIR   := $(BUILD)/mutants
+MUTANT_FRESH := $(filter-out $(MUTANT_SHARED),$(MUTANT_BENCHES))
 MUTANT_OPT   := -O0
 MUTANT_RUN   := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
+                --builds $(BUILD) --reuse $(subst $(space),$(comma),$(MUTANT_SHARED)) \
                 --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
 
 # A mutant's bench is a test bench, named without its unit_ prefix
-MUTANT_BUILD = $(or $(BENCH_COMMAND_unit_$(BENCH)),$(BENCH_COMMAND_$(BENCH)))
+MUTANT_BENCH = $(if $(BENCH_COMMAND_unit_$(BENCH)),unit_$(BENCH),$(BENCH))
+MUTANT_BUILD = $(BENCH_COMMAND_$(MUTANT_BENCH))
 
 .PHONY: mutants mutant-build mutant-draw
 
-mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
+# The shared builds are made here when make test has not run
+mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ) $(foreach bench,$(MUTANT_SHARED),$(call bench_stamp,$(bench)))
 	@$(MUTANT_RUN) $(if $(MUTANTS),--only $(MUTANTS)) $(MUTANT_ARGS)
 
-# Run inside a copy by dv/mutants/run.py. The full stage builds the unchanged
-# bench, and the verilate stage writes a mutant's C++ for run.py to compile.
-# The benches are built without coverage, which only slows a verdict.
-MUTANT_STAGE ?= full
-MUTANT_BENCH  = $(MUTANT_BUILD) --output-groups 0 -fno-dfg -CFLAGS $(MUTANT_OPT)
+# Run inside a copy by dv/mutants/run.py. The full stage builds an unchanged
+# bench of its own, the verilate stage writes a mutant's C++, and the compile
+# stage builds it with the optimization of the bench. The optimization of a
+# bench of its own goes in by -CFLAGS, which the generated makefile keeps,
+# because the compiler refuses a precompiled header made with other flags.
+MUTANT_STAGE    ?= full
+MUTANT_MAKEFILE  = $(notdir $(filter-out %_classes.mk,$(wildcard $(BUILD)/$(MUTANT_BENCH)/V*.mk)))
 
-# The optimization goes in by -CFLAGS, which the generated makefile keeps,
-# because run.py compiles a mutant with that makefile alone, and the compiler
-# refuses a precompiled header made with other flags.
+ifneq ($(filter $(MUTANT_BENCH),$(MUTANT_FRESH)),)
 mutant-build: COVER_BUILDS  :=
-mutant-build: VERILATOR_OPT :=
+mutant-build: VERILATOR_OPT := -CFLAGS $(MUTANT_OPT)
+mutant-build: MUTANT_SHARED := $(MUTANT_BENCH)
+endif
+
 mutant-build:
 	@if [ -z "$(MUTANT_BUILD)" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
 	@mkdir -p $(BUILD)
-	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BENCH)),$(MUTANT_BENCH))
+ifeq ($(MUTANT_STAGE),compile)
+	$(MAKE) -C $(BUILD)/$(MUTANT_BENCH) -f $(MUTANT_MAKEFILE) -j $(JOBS) $(filter OPT_%,$(MUTANT_BUILD))
+else
+	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BUILD)),$(MUTANT_BUILD))
+endif
 
 # The draw of the table, printed again from the present RTL
 MUTANT_SEED := 41504

@@ -19,9 +19,11 @@ import time
 # ----------------------------------------------------------------------------
 # Benches
 # ----------------------------------------------------------------------------
-# A test is named by the label that make test records for it. Each bench is
-# built by the Makefile's mutant-build inside a copy, and its binary runs
-# there with the arguments that make test gives it.
+# A test is named by the label that make test records for it. The unchanged
+# bench is the build of make test where --reuse names it, and otherwise a
+# build of its own. A mutant's bench is built from a copy of it by the
+# Makefile's mutant-build, and each binary runs with the arguments that make
+# test gives it.
 UNIT = re.compile(r"^unit/(dfe|slip16|slip4|mlse16|mlse128|adapt16|adapt128|hist16|hist128|"
                   r"counters)(?::(\d+))?$")
 TOP = re.compile(r"^tb(16|128)/(\w+):(\d+)$")
@@ -40,6 +42,9 @@ UNIT_BINARY = {
 # report of a failed assertion, $error or $fatal.
 FAILURE = re.compile(r"TEST FAILED|^FAIL tb_|%Error:|%Fatal:", re.MULTILINE)
 NOT_A_CHECK = re.compile(r"didn't converge|Segmentation fault|internal error", re.IGNORECASE)
+
+# A compile line of the generated makefile, with or without the compiler cache
+COMPILE = re.compile(r"^(?:\S*ccache )?\S*c\+\+ .* -c ", re.MULTILINE)
 
 # Lines either side of the table's line number in which the old text is sought
 WINDOW = 3
@@ -200,9 +205,9 @@ def call(command, log, timeout, folder=None):
             return None
 
 
-def verilate(folder, bench, stage, model_dir, log, timeout, threads=1):
+def mutant_build(folder, bench, stage, model_dir, log, timeout, threads=1):
     command = ["make", "--no-print-directory", "-C", folder, "mutant-build", f"BENCH={bench}",
-               f"MUTANT_STAGE={stage}", "BUILD=obj", f"MODEL_DIR={model_dir}", f"JOBS={threads}"]
+               f"MUTANT_STAGE={stage}", f"MODEL_DIR={model_dir}", f"JOBS={threads}"]
     status = call(command, log, timeout)
     if status is None:
         return f"build time-out after {timeout} s, see {log}"
@@ -212,26 +217,27 @@ def verilate(folder, bench, stage, model_dir, log, timeout, threads=1):
 
 
 def build_base(root, directory, bench, model_dir, timeout, threads):
-    """Builds a bench in full from the unchanged RTL."""
+    """Builds an unchanged bench of its own and returns its build folder."""
     folder = os.path.join(directory, f"base_{bench}")
     make_copy(root, folder)
     log = os.path.join(folder, "build.log")
-    return folder, verilate(folder, bench, "full", model_dir, log, timeout, threads)
+    return (os.path.join(folder, "build"),
+            mutant_build(folder, bench, "full", model_dir, log, timeout, threads))
 
 
-def build_mutant(folder, base_folder, mutant, model_dir, timeout, threads):
+def build_mutant(folder, builds, mutant, model_dir, timeout, threads):
     """Builds the bench of a mutant on top of a copy of the unchanged build.
 
     Verilator rewrites every output file, so each file whose text equals the
     unchanged build's gets that build's time back, and make then recompiles
     only the files that the fault changed.
     """
-    objects = os.path.join(folder, "obj", os.path.dirname(mutant.test.binary))
-    reference = os.path.join(base_folder, "obj", os.path.dirname(mutant.test.binary))
+    objects = os.path.join(folder, "build", os.path.dirname(mutant.test.binary))
+    reference = os.path.join(builds, os.path.dirname(mutant.test.binary))
     shutil.copytree(reference, objects, symlinks=True)
-    os.remove(os.path.join(folder, "obj", mutant.test.binary))
+    os.remove(os.path.join(folder, "build", mutant.test.binary))
     log = os.path.join(folder, "build.log")
-    error = verilate(folder, mutant.test.bench, "verilate", model_dir, log, timeout)
+    error = mutant_build(folder, mutant.test.bench, "verilate", model_dir, log, timeout)
     if error:
         return error
 
@@ -250,27 +256,23 @@ def build_mutant(folder, base_folder, mutant, model_dir, timeout, threads):
         for path in glob.glob(os.path.join(objects, "*.gch")):
             os.remove(path)
 
-    makefiles = [path for path in glob.glob(os.path.join(objects, "V*.mk"))
-                 if not path.endswith("_classes.mk")]
-    if len(makefiles) != 1:
-        return f"no single makefile in {objects}"
-    status = call(["make", "-C", objects, "-f", os.path.basename(makefiles[0]), f"-j{threads}"],
-                  log, timeout)
-    if status is None:
-        return f"build time-out after {timeout} s, see {log}"
-    if status != 0:
-        return f"build failed, see {log}"
+    error = mutant_build(folder, mutant.test.bench, "compile", model_dir, log, timeout, threads)
+    if error:
+        return error
     with open(log, encoding="utf-8", errors="replace") as output:
-        mutant.compiled = len(re.findall(r"^\S*c\+\+ .* -c ", output.read(), re.MULTILINE))
+        mutant.compiled = len(COMPILE.findall(output.read()))
     return None
 
 
-def run_test(folder, test, timeout):
-    """Returns pass, fail or the reason that the run is neither."""
+def run_test(builds, folder, test, timeout):
+    """Runs the binary of builds/ in folder and returns pass, fail or the reason
+    that the run is neither."""
     log = os.path.join(folder, "test_" + re.sub(r"[/:]", "_", test.label) + ".log")
     if os.path.exists(log):
         os.remove(log)
-    binary = os.path.join(folder, "obj", test.binary)
+    binary = os.path.join(builds, test.binary)
+    if not os.path.isfile(binary):
+        return f"no binary {binary}"
     status = call([binary] + test.arguments, log, timeout, folder)
     if status is None:
         return f"time-out after {timeout} s, see {log}"
@@ -299,20 +301,20 @@ def run_proof(root, folder, test, timeout):
     return f"not proved (exit {status}), see {log}"
 
 
-def run_base_test(folder, test, timeout):
-    verdict = run_test(folder, test, timeout)
-    return test.label, verdict
+def run_base_test(builds, folder, test, timeout):
+    os.makedirs(folder, exist_ok=True)
+    return test.label, run_test(builds, folder, test, timeout)
 
 
-def run_mutant(root, directory, base_folder, mutant, model_dir, arguments, slots):
+def run_mutant(root, directory, builds, mutant, model_dir, arguments, slots):
     slots.enter()
     try:
-        return fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, slots)
+        return fault_and_run(root, directory, builds, mutant, model_dir, arguments, slots)
     finally:
         slots.leave()
 
 
-def fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, slots):
+def fault_and_run(root, directory, builds, mutant, model_dir, arguments, slots):
     start = time.monotonic()
     folder = os.path.join(directory, mutant.number)
     try:
@@ -326,13 +328,14 @@ def fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, sl
             mutant.detail = "" if verdict == "equivalent" else verdict
             mutant.seconds = time.monotonic() - start
             return mutant
-        error = build_mutant(folder, base_folder, mutant, model_dir, arguments.build_timeout,
+        error = build_mutant(folder, builds, mutant, model_dir, arguments.build_timeout,
                              slots.threads())
         if error:
             mutant.result = "error"
             mutant.detail = error
         else:
-            verdict = run_test(folder, mutant.test, arguments.run_timeout)
+            verdict = run_test(os.path.join(folder, "build"), folder, mutant.test,
+                               arguments.run_timeout)
             if verdict == "fail":
                 mutant.result = "killed"
             elif verdict == "pass":
@@ -345,7 +348,7 @@ def fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, sl
         mutant.detail = str(problem)
     mutant.seconds = time.monotonic() - start
     if mutant.result == "killed" and not arguments.keep:
-        shutil.rmtree(os.path.join(folder, "obj"), ignore_errors=True)
+        shutil.rmtree(os.path.join(folder, "build"), ignore_errors=True)
     return mutant
 
 
@@ -356,6 +359,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--dir", required=True)
+    parser.add_argument("--builds", required=True, help="the build folder of make test")
+    parser.add_argument("--reuse", default="",
+                        help="comma-separated benches whose builds of make test are reused")
     parser.add_argument("--model-dir", required=True)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
@@ -367,6 +373,7 @@ def main():
     arguments = parser.parse_args()
 
     root = os.getcwd()
+    arguments.builds = os.path.abspath(arguments.builds)
     directory = os.path.abspath(arguments.dir)
     os.makedirs(directory, exist_ok=True)
     mutants = read_table(arguments.table)
@@ -385,18 +392,32 @@ def main():
             continue
         benches.setdefault(mutant.test.bench, {}).setdefault(mutant.test.label, mutant.test)
 
-    # The unchanged build of each bench comes first, the top level ahead of
-    # the units because it takes longest. Its tests and mutants follow it.
-    # Every mutant of the top level waits for its build, so that build also
-    # takes the job slots that the other unchanged builds leave free.
-    spare = max(1, arguments.jobs - len(benches) + 1)
+    # The unchanged builds of their own come first, and the mutants and tests
+    # of a bench follow its build. The top level goes ahead of the units
+    # because it takes longest, and its unchanged build takes the job slots
+    # that the other work leaves free.
+    reused = set(filter(None, arguments.reuse.split(",")))
+    fresh = [bench for bench in benches if bench not in reused]
+    spare = max(1, arguments.jobs - len(fresh) + 1)
     slots = Slots(arguments.jobs)
     start = time.monotonic()
     base_results = {}
     base_errors = {}
+
+    def follow(pool, pending, bench, builds):
+        for test in benches[bench].values():
+            folder = os.path.join(directory, "base", re.sub(r"[/:]", "_", test.label))
+            job = pool.submit(run_base_test, builds, folder, test, arguments.run_timeout)
+            pending[job] = ("base test", bench)
+        for mutant in mutants:
+            if mutant.test.bench == bench:
+                job = pool.submit(run_mutant, root, directory, builds, mutant,
+                                  arguments.model_dir, arguments, slots)
+                pending[job] = ("mutant", bench)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         pending = {}
-        for bench in sorted(benches, key=lambda name: not name.startswith("tb")):
+        for bench in sorted(fresh, key=lambda name: not name.startswith("tb")):
             threads = spare if bench.startswith("tb") else 1
             job = pool.submit(build_base, root, directory, bench, arguments.model_dir,
                               arguments.build_timeout, threads)
@@ -406,25 +427,20 @@ def main():
                 job = pool.submit(run_mutant, root, directory, None, mutant,
                                   arguments.model_dir, arguments, slots)
                 pending[job] = ("mutant", "eqy")
+        for bench in sorted(reused & set(benches)):
+            follow(pool, pending, bench, arguments.builds)
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
                 kind, bench = pending.pop(job)
                 if kind == "build":
-                    folder, error = job.result()
+                    builds, error = job.result()
                     if error:
                         base_errors[bench] = error
                         print(f"  unchanged {bench:35} {error}", flush=True)
-                        continue
-                    for test in benches[bench].values():
-                        follow = pool.submit(run_base_test, folder, test, arguments.run_timeout)
-                        pending[follow] = ("base test", bench)
-                    for mutant in mutants:
-                        if mutant.test.bench == bench:
-                            follow = pool.submit(run_mutant, root, directory, folder, mutant,
-                                                 arguments.model_dir, arguments, slots)
-                            pending[follow] = ("mutant", bench)
+                    else:
+                        follow(pool, pending, bench, builds)
                 elif kind == "base test":
                     label, verdict = job.result()
                     base_results[label] = verdict
