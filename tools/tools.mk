@@ -52,6 +52,10 @@ EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4) $(JOBS) $(EQUIV_WALL) $(5)
 SIM = poppy sim $(addprefix -f ,$(1)) $(2) $(addprefix -I ,$(3)) \
       --top $(TB_TOP) --seed $(4) --two-state=random:$(4) --two-state-module $(TOP) $(5)
 
+# $(call SIM_LIB,LIBRARY): C code taken from a shared library, in place of C
+# sources among the C_FILES
+SIM_LIB = -sv_lib $(basename $(1))
+
 # $(call SIM_UNIT,TOP,FILE_LISTS,C_FILES,INCLUDE_DIRS,DEFINES,SEED,PLUSARGS)
 # Unit testbenches run in four states throughout, so that a register read
 # before it is loaded shows as unknown.
@@ -64,6 +68,9 @@ SIM_UNIT = poppy sim $(addprefix -f ,$(2)) $(3) $(addprefix -I ,$(4)) \
 SIM_UNIT_RANDOM = poppy sim $(addprefix -f ,$(3)) $(4) $(addprefix -I ,$(5)) \
                   $(addprefix +define+,$(6)) --top $(1) --seed $(7) \
                   --two-state=random:$(7) --two-state-module $(2) $(8)
+
+# The simulator's report of a failed assertion, $error or $fatal
+SIM_FAILURE := ^(ERROR|FATAL):
 
 # $(call GATE_SIM,TOP,FILES,FILE_LISTS,C_FILES,INCLUDE_DIRS,SEED,PLUSARGS)
 # A netlist with the kit's cell models, without their delays and timing
