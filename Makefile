@@ -108,6 +108,13 @@ $(MODEL_LIB): $(MODEL_OBJ)
 	rm -f $@
 	ar rcs $@ $^
 
+# The simulator loads the same objects as a shared library, so that its runs
+# do not compile the model again each
+MODEL_SO := $(MODEL_DIR)/libfr_model.so
+
+$(MODEL_SO): $(MODEL_OBJ)
+	$(CC) -shared -o $@ $^ -lm
+
 # Coverage. The builds named in COVER_BUILDS carry line, branch and user
 # coverage, so their runs in make test leave the data that make coverage
 # merges. The 128-symbol top level is left out, because coverage made its runs
@@ -331,7 +338,7 @@ endef
 
 # A failed build leaves no binary behind, so its runs fail too. A failed
 # model leaves its benches unbuilt, and their runs fail for want of a result.
-$(TEST_DIR)/model.built: $(MODEL_LIB) $(MLSE_DPI_OBJ)
+$(TEST_DIR)/model.built: $(MODEL_LIB) $(MODEL_SO) $(MLSE_DPI_OBJ)
 	@touch $@
 
 # Every build waits for the model, which four of them link, so that the
@@ -372,9 +379,9 @@ $(foreach word,$(TB_TESTS_16),$(eval $(call TEST_RULE,tb16/$(word),\
 # seconds where Verilator took about 20 minutes for the top level, and also
 # runs the long tests of the top level faster. The design starts from random
 # two-state values drawn by the seed, as in Verilator.
-$(foreach word,$(TB_TESTS_128),$(eval $(call TEST_RULE,tb128/$(word),,\
+$(foreach word,$(TB_TESTS_128),$(eval $(call TEST_RULE,tb128/$(word),$(MODEL_SO),\
   TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
-  $(call SIM,$(call RTL_LIST,128) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(strip \
+  $(call SIM,$(call RTL_LIST,128) $(TB_LIST),$(MACRO_MODELS) $(call SIM_LIB,$(MODEL_SO)),,$(strip \
     $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
 $(foreach seed,1 2,$(eval $(call TEST_RULE,unit/adapt128:$(seed),,PASS tb_adapt,\
@@ -386,9 +393,9 @@ $(foreach seed,1 2,$(eval $(call TEST_RULE,unit/hist128:$(seed),,PASS tb_hist,\
 # stage, MLSE, adaptation and histogram unit testbenches there, one seed each
 SIM_UNIT_SEED := 1
 
-$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),,\
+$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),$(MODEL_SO),\
   TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
-  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(strip \
+  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(call SIM_LIB,$(MODEL_SO)),,$(strip \
     $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
 $(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),,PASS tb_dfe,\
