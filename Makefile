@@ -517,58 +517,51 @@ synth:
 # Mutants
 # ----------------------------------------------------------------------------
 # Each mutant of the table is applied to its own copy of the RTL under
-# $(MUTANT_DIR)/N. Its bench is built there by mutant-build with the commands
-# above, on a copy of the unchanged build of that bench, and run.py gives each
-# C++ file that the fault left as it was its old time, so that make recompiles
-# only what the fault changed. For that the files are kept apart (no output
-# groups), and the DFG pass is off because it numbers its temporaries across
-# the whole model, so one changed line would rename them in the shared header
-# and every file would recompile.
+# $(MUTANT_DIR)/N. A unit testbench mutant is built there by mutant-build on a
+# copy of the build of make test, and run.py gives each C++ file that the
+# fault left as it was its old time, so that make recompiles only what the
+# fault changed. For that the unit benches of the mutants (MUTANT_SHARED) are
+# built in make test with their files kept apart (no output groups) and the
+# DFG pass off, because it numbers its temporaries across the whole model, so
+# one changed line would rename them in the shared header and every file
+# would recompile.
 #
-# The unit testbenches of the mutants (MUTANT_SHARED) are built that way in
-# make test, and the mutants start from those builds. The top level gets an
-# unchanged build of its own in $(MUTANT_DIR), without coverage and compiled
-# at MUTANT_OPT, because its runs in make test were about 15% slower with the
-# files apart and the DFG pass off, which cost more than this build.
-MUTANT_DIR   := $(BUILD)/mutants
-MUTANT_FRESH := $(filter-out $(MUTANT_SHARED),$(MUTANT_BENCHES))
-MUTANT_OPT   := -O0
-MUTANT_RUN   := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
-                --builds $(BUILD) --reuse $(subst $(space),$(comma),$(MUTANT_SHARED)) \
-                --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
+# A top-level mutant runs its test in the simulator by mutant-sim, which
+# compiles the copy in seconds. A Verilator top level took a build of its
+# own and a new verilation of about 40 s for every mutant.
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_RUN := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
+              --builds $(BUILD) --reuse $(subst $(space),$(comma),$(MUTANT_SHARED:unit_%=%)) \
+              --sim-failure '$(SIM_FAILURE)' --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
 
 # A mutant's bench is a test bench, named without its unit_ prefix
 MUTANT_BENCH = $(if $(BENCH_COMMAND_unit_$(BENCH)),unit_$(BENCH),$(BENCH))
 MUTANT_BUILD = $(BENCH_COMMAND_$(MUTANT_BENCH))
 
-.PHONY: mutants mutant-build mutant-draw
+.PHONY: mutants mutant-build mutant-sim mutant-draw
 
-# The shared builds are made here when make test has not run
+# The unit builds are made here when make test has not run
 mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ) $(foreach bench,$(MUTANT_SHARED),$(call bench_stamp,$(bench)))
 	@$(MUTANT_RUN) $(if $(MUTANTS),--only $(MUTANTS)) $(MUTANT_ARGS)
 
-# Run inside a copy by dv/mutants/run.py. The full stage builds an unchanged
-# bench of its own, the verilate stage writes a mutant's C++, and the compile
-# stage builds it with the optimization of the bench. The optimization of a
-# bench of its own goes in by -CFLAGS, which the generated makefile keeps,
-# because the compiler refuses a precompiled header made with other flags.
-MUTANT_STAGE    ?= full
+# Run inside a copy by dv/mutants/run.py. The verilate stage writes a
+# mutant's C++, and the compile stage builds it with the optimization of the
+# bench.
+MUTANT_STAGE    ?= verilate
 MUTANT_MAKEFILE  = $(notdir $(filter-out %_classes.mk,$(wildcard $(BUILD)/$(MUTANT_BENCH)/V*.mk)))
-
-ifneq ($(filter $(MUTANT_BENCH),$(MUTANT_FRESH)),)
-mutant-build: COVER_BUILDS  :=
-mutant-build: VERILATOR_OPT := -CFLAGS $(MUTANT_OPT)
-mutant-build: MUTANT_SHARED := $(MUTANT_BENCH)
-endif
 
 mutant-build:
 	@if [ -z "$(MUTANT_BUILD)" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
-	@mkdir -p $(BUILD)
 ifeq ($(MUTANT_STAGE),compile)
 	$(MAKE) -C $(BUILD)/$(MUTANT_BENCH) -f $(MUTANT_MAKEFILE) -j $(JOBS) $(filter OPT_%,$(MUTANT_BUILD))
 else
-	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BUILD)),$(MUTANT_BUILD))
+	$(subst --binary,--main --exe,$(MUTANT_BUILD))
 endif
+
+# A top-level test at SIZE symbols, named by TEST and SEED
+mutant-sim:
+	@$(call SIM,$(call RTL_LIST,$(SIZE)) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(SEED),\
+	  $(call TB_RUN_ARGS,$(TEST),$(SEED)))
 
 # The draw of the table, printed again from the present RTL
 MUTANT_SEED := 41504

@@ -19,11 +19,12 @@ import time
 # ----------------------------------------------------------------------------
 # Benches
 # ----------------------------------------------------------------------------
-# A test is named by the label that make test records for it. The unchanged
-# bench is the build of make test where --reuse names it, and otherwise a
-# build of its own. A mutant's bench is built from a copy of it by the
-# Makefile's mutant-build, and each binary runs with the arguments that make
-# test gives it.
+# A test is named by the label that make test records for it. A unit
+# testbench mutant is built by the Makefile's mutant-build inside a copy of
+# the RTL, on a copy of the unchanged build of make test, and its binary runs
+# there with the arguments that make test gives it. A top-level mutant runs
+# its test in the simulator by the Makefile's mutant-sim, which compiles the
+# copy and runs it in one step.
 UNIT = re.compile(r"^unit/(dfe|slip16|slip4|mlse16|mlse128|adapt16|adapt128|hist16|hist128|"
                   r"counters)(?::(\d+))?$")
 TOP = re.compile(r"^tb(16|128)/(\w+):(\d+)$")
@@ -73,6 +74,9 @@ class Slots:
 
 class Test:
 
+    # The simulator's report of a failed check, set from the command line
+    sim_failure = None
+
     def __init__(self, label):
         self.label = label
         match = PROOF.match(label)
@@ -85,9 +89,8 @@ class Test:
         if match:
             size, name, seed = match.groups()
             self.bench = f"tb{size}"
-            self.binary = f"tb{size}/Vtb"
-            self.arguments = [f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}",
-                              "+verilator+rand+reset+2"]
+            self.binary = ""
+            self.arguments = [f"SIZE={size}", f"TEST={name}", f"SEED={seed}"]
             self.pass_line = f"TEST PASSED {name} {seed}"
             return
         match = UNIT.match(label)
@@ -216,15 +219,6 @@ def mutant_build(folder, bench, stage, model_dir, log, timeout, threads=1):
     return None
 
 
-def build_base(root, directory, bench, model_dir, timeout, threads):
-    """Builds an unchanged bench of its own and returns its build folder."""
-    folder = os.path.join(directory, f"base_{bench}")
-    make_copy(root, folder)
-    log = os.path.join(folder, "build.log")
-    return (os.path.join(folder, "build"),
-            mutant_build(folder, bench, "full", model_dir, log, timeout, threads))
-
-
 def build_mutant(folder, builds, mutant, model_dir, timeout, threads):
     """Builds the bench of a mutant on top of a copy of the unchanged build.
 
@@ -265,15 +259,22 @@ def build_mutant(folder, builds, mutant, model_dir, timeout, threads):
 
 
 def run_test(builds, folder, test, timeout):
-    """Runs the binary of builds/ in folder and returns pass, fail or the reason
-    that the run is neither."""
+    """Runs the test in folder, on the binary of builds/ or in the simulator,
+    and returns pass, fail or the reason that the run is neither."""
     log = os.path.join(folder, "test_" + re.sub(r"[/:]", "_", test.label) + ".log")
     if os.path.exists(log):
         os.remove(log)
-    binary = os.path.join(builds, test.binary)
-    if not os.path.isfile(binary):
-        return f"no binary {binary}"
-    status = call([binary] + test.arguments, log, timeout, folder)
+    if test.binary:
+        binary = os.path.join(builds, test.binary)
+        if not os.path.isfile(binary):
+            return f"no binary {binary}"
+        command = [binary] + test.arguments
+        failure = FAILURE
+    else:
+        command = ["make", "--no-print-directory", "-s", "-C", folder, "mutant-sim"]
+        command += test.arguments
+        failure = test.sim_failure
+    status = call(command, log, timeout, folder)
     if status is None:
         return f"time-out after {timeout} s, see {log}"
     with open(log, encoding="utf-8", errors="replace") as output:
@@ -282,7 +283,7 @@ def run_test(builds, folder, test, timeout):
     if status == 0 and passed:
         return "pass"
     # The counters testbench reports its failure and still exits 0
-    if (status != 0 or not passed) and FAILURE.search(text) and not NOT_A_CHECK.search(text):
+    if (status != 0 or not passed) and failure.search(text) and not NOT_A_CHECK.search(text):
         return "fail"
     return f"exit {status} without a failed check, see {log}"
 
@@ -301,8 +302,11 @@ def run_proof(root, folder, test, timeout):
     return f"not proved (exit {status}), see {log}"
 
 
-def run_base_test(builds, folder, test, timeout):
-    os.makedirs(folder, exist_ok=True)
+def run_base_test(root, builds, folder, test, timeout):
+    if test.binary:
+        os.makedirs(folder, exist_ok=True)
+    else:
+        make_copy(root, folder)
     return test.label, run_test(builds, folder, test, timeout)
 
 
@@ -328,8 +332,10 @@ def fault_and_run(root, directory, builds, mutant, model_dir, arguments, slots):
             mutant.detail = "" if verdict == "equivalent" else verdict
             mutant.seconds = time.monotonic() - start
             return mutant
-        error = build_mutant(folder, builds, mutant, model_dir, arguments.build_timeout,
-                             slots.threads())
+        error = None
+        if mutant.test.binary:
+            error = build_mutant(folder, builds, mutant, model_dir, arguments.build_timeout,
+                                 slots.threads())
         if error:
             mutant.result = "error"
             mutant.detail = error
@@ -361,7 +367,9 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--builds", required=True, help="the build folder of make test")
     parser.add_argument("--reuse", default="",
-                        help="comma-separated benches whose builds of make test are reused")
+                        help="comma-separated unit benches whose builds of make test are reused")
+    parser.add_argument("--sim-failure", required=True,
+                        help="pattern of the simulator's report of a failed check")
     parser.add_argument("--model-dir", required=True)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
@@ -374,6 +382,7 @@ def main():
 
     root = os.getcwd()
     arguments.builds = os.path.abspath(arguments.builds)
+    Test.sim_failure = re.compile(r"TEST FAILED|" + arguments.sim_failure, re.MULTILINE)
     directory = os.path.abspath(arguments.dir)
     os.makedirs(directory, exist_ok=True)
     mutants = read_table(arguments.table)
@@ -392,56 +401,35 @@ def main():
             continue
         benches.setdefault(mutant.test.bench, {}).setdefault(mutant.test.label, mutant.test)
 
-    # The unchanged builds of their own come first, and the mutants and tests
-    # of a bench follow its build. The top level goes ahead of the units
-    # because it takes longest, and its unchanged build takes the job slots
-    # that the other work leaves free.
-    reused = set(filter(None, arguments.reuse.split(",")))
-    fresh = [bench for bench in benches if bench not in reused]
-    spare = max(1, arguments.jobs - len(fresh) + 1)
+    # Every unit testbench of a mutant must have its build of make test
+    for bench in benches:
+        test = next(iter(benches[bench].values()))
+        if test.binary and bench not in set(arguments.reuse.split(",")):
+            sys.exit(f"error: no build of make test is named for {bench}")
+
+    # The unchanged tests come first. The mutants of the units follow,
+    # because each of them takes a build, and the simulator runs fill the
+    # slots behind them.
     slots = Slots(arguments.jobs)
     start = time.monotonic()
     base_results = {}
-    base_errors = {}
-
-    def follow(pool, pending, bench, builds):
-        for test in benches[bench].values():
-            folder = os.path.join(directory, "base", re.sub(r"[/:]", "_", test.label))
-            job = pool.submit(run_base_test, builds, folder, test, arguments.run_timeout)
-            pending[job] = ("base test", bench)
-        for mutant in mutants:
-            if mutant.test.bench == bench:
-                job = pool.submit(run_mutant, root, directory, builds, mutant,
-                                  arguments.model_dir, arguments, slots)
-                pending[job] = ("mutant", bench)
-
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         pending = {}
-        for bench in sorted(fresh, key=lambda name: not name.startswith("tb")):
-            threads = spare if bench.startswith("tb") else 1
-            job = pool.submit(build_base, root, directory, bench, arguments.model_dir,
-                              arguments.build_timeout, threads)
-            pending[job] = ("build", bench)
-        for mutant in mutants:
-            if mutant.test.bench == "eqy":
-                job = pool.submit(run_mutant, root, directory, None, mutant,
-                                  arguments.model_dir, arguments, slots)
-                pending[job] = ("mutant", "eqy")
-        for bench in sorted(reused & set(benches)):
-            follow(pool, pending, bench, arguments.builds)
+        for bench in benches:
+            for test in benches[bench].values():
+                folder = os.path.join(directory, "base", re.sub(r"[/:]", "_", test.label))
+                job = pool.submit(run_base_test, root, arguments.builds, folder, test,
+                                  arguments.run_timeout)
+                pending[job] = "base test"
+        for mutant in sorted(mutants, key=lambda item: not item.test.binary):
+            job = pool.submit(run_mutant, root, directory, arguments.builds, mutant,
+                              arguments.model_dir, arguments, slots)
+            pending[job] = "mutant"
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for job in done:
-                kind, bench = pending.pop(job)
-                if kind == "build":
-                    builds, error = job.result()
-                    if error:
-                        base_errors[bench] = error
-                        print(f"  unchanged {bench:35} {error}", flush=True)
-                    else:
-                        follow(pool, pending, bench, builds)
-                elif kind == "base test":
+                if pending.pop(job) == "base test":
                     label, verdict = job.result()
                     base_results[label] = verdict
                     print(f"  unchanged {label:35} {verdict}", flush=True)
@@ -463,7 +451,7 @@ def main():
         output.write("id\tfile\tline\ttest\tresult\tseconds\tdetail\n")
         for mutant in sorted(mutants, key=lambda item: int(item.number)):
             verdict = mutant.result
-            base = base_results.get(mutant.test.label, base_errors.get(mutant.test.bench))
+            base = base_results.get(mutant.test.label)
             if mutant.test.bench != "eqy" and base != "pass":
                 verdict = "invalid"
                 mutant.detail = f"the test on the unchanged RTL: {base}"
