@@ -338,6 +338,8 @@ endef
 
 # A failed build leaves no binary behind, so its runs fail too. A failed
 # model leaves its benches unbuilt, and their runs fail for want of a result.
+# The simulator runs wait for the model too. Otherwise make queues them while
+# the model compiles and starts every one of them ahead of the builds.
 $(TEST_DIR)/model.built: $(MODEL_LIB) $(MODEL_SO) $(MLSE_DPI_OBJ)
 	@touch $@
 
@@ -379,37 +381,37 @@ $(foreach word,$(TB_TESTS_16),$(eval $(call TEST_RULE,tb16/$(word),\
 # seconds where Verilator took about 20 minutes for the top level, and also
 # runs the long tests of the top level faster. The design starts from random
 # two-state values drawn by the seed, as in Verilator.
-$(foreach word,$(TB_TESTS_128),$(eval $(call TEST_RULE,tb128/$(word),$(MODEL_SO),\
+$(foreach word,$(TB_TESTS_128),$(eval $(call TEST_RULE,tb128/$(word),$(TEST_DIR)/model.built,\
   TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
   $(call SIM,$(call RTL_LIST,128) $(TB_LIST),$(MACRO_MODELS) $(call SIM_LIB,$(MODEL_SO)),,$(strip \
     $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
-$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/adapt128:$(seed),,PASS tb_adapt,\
+$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/adapt128:$(seed),$(TEST_DIR)/model.built,PASS tb_adapt,\
   $(call SIM_UNIT_RANDOM,tb_adapt,fr_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=128,$(seed),+seed=$(seed)))))
-$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/hist128:$(seed),,PASS tb_hist,\
+$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/hist128:$(seed),$(TEST_DIR)/model.built,PASS tb_hist,\
   $(call SIM_UNIT_RANDOM,tb_hist,fr_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=128,$(seed),+seed=$(seed)))))
 
 # Top-level testbench in the simulator, at 16 symbols, then the DFE, slip
 # stage, MLSE, adaptation and histogram unit testbenches there, one seed each
 SIM_UNIT_SEED := 1
 
-$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),$(MODEL_SO),\
+$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),$(TEST_DIR)/model.built,\
   TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
   $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(call SIM_LIB,$(MODEL_SO)),,$(strip \
     $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
-$(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),,PASS tb_dfe,\
+$(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_dfe,\
   $(call SIM_UNIT,tb_dfe,$(DFE_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/slip16:$(SIM_UNIT_SEED),,PASS tb_slip,\
+$(eval $(call TEST_RULE,sim/slip16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_slip,\
   $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/slip4:$(SIM_UNIT_SEED),,PASS tb_slip,\
+$(eval $(call TEST_RULE,sim/slip4:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_slip,\
   $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=4 FR_GROUPS=4,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/mlse16:$(SIM_UNIT_SEED),,PASS tb_mlse,\
+$(eval $(call TEST_RULE,sim/mlse16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_mlse,\
   $(call SIM_UNIT,tb_mlse,$(MLSE_UNIT_LIST),dv/unit/mlse/tb_mlse_dpi.c $(MODEL_C),$(C_INCLUDES),\
     FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/adapt16:$(SIM_UNIT_SEED),,PASS tb_adapt,\
+$(eval $(call TEST_RULE,sim/adapt16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_adapt,\
   $(call SIM_UNIT,tb_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/hist16:$(SIM_UNIT_SEED),,PASS tb_hist,\
+$(eval $(call TEST_RULE,sim/hist16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_hist,\
   $(call SIM_UNIT,tb_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
 
 # An emptied list fails instead of passing with no runs
