@@ -4,6 +4,8 @@
 # ============================================================================
 
 SHELL     := /bin/bash
+comma     := ,
+space     := $(subst ,, )
 TOP       := fr_top
 BUILD     := build
 SIZES     := 128 16
@@ -106,6 +108,13 @@ $(MODEL_LIB): $(MODEL_OBJ)
 	rm -f $@
 	ar rcs $@ $^
 
+# The simulator loads the same objects as a shared library, so that its runs
+# do not compile the model again each
+MODEL_SO := $(MODEL_DIR)/libfr_model.so
+
+$(MODEL_SO): $(MODEL_OBJ)
+	$(CC) -shared -o $@ $^ -lm
+
 # Coverage. The builds named in COVER_BUILDS carry line, branch and user
 # coverage, so their runs in make test leave the data that make coverage
 # merges. The 128-symbol top level is left out, because coverage made its runs
@@ -134,6 +143,24 @@ UNIT_OPT      := -O1
 MLSE_UNIT_OPT := -O0
 VERILATOR_OPT  = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
 
+# Every build compiles Verilator's runtime library again with flags that most
+# builds share, so a compiler cache under the build folder serves the repeats
+# where ccache is installed. The cache starts empty in a fresh clone.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := ccache
+export CCACHE_DIR := $(abspath $(BUILD)/ccache)
+endif
+
+# Benches of the mutant tests. The mutants reuse the unit testbench builds
+# (see Mutants below), which are therefore built with their C++ files kept
+# apart and the DFG pass off.
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_TESTS   := $(shell cut -f 6 $(MUTANT_TABLE) | tail -n +2)
+MUTANT_BENCHES := $(sort $(foreach test,$(filter tb%,$(MUTANT_TESTS)),$(firstword $(subst /, ,$(test)))) \
+                    $(foreach test,$(filter unit/%,$(MUTANT_TESTS)),unit_$(firstword $(subst :, ,$(notdir $(test))))))
+MUTANT_SHARED  := $(filter unit_%,$(MUTANT_BENCHES))
+MUTANT_OPTS     = $(if $(filter $(1),$(MUTANT_SHARED)),--output-groups 0 -fno-dfg)
+
 # Parallelism of a Verilator call made on its own. The test graph keeps the
 # grouping of the C++ files but leaves the compiles to its job server.
 VERILATOR_JOBS = -j $(JOBS)
@@ -144,7 +171,8 @@ VERILATOR_TB = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                --top-module $(TB_TOP) -Mdir $(BUILD)/tb$(1) -o Vtb \
                $(LINT_WAIVE) -f $(call RTL_LIST,$(1)) $(MACRO_MODELS) -f $(TB_LIST) \
                $(abspath $(MODEL_LIB)) -LDFLAGS -lm $(call VERILATOR_OPT,$(TB_OPT)) \
-               $(call COVER_OPTS,tb$(1))
+               $(call COVER_OPTS,tb$(1)) \
+               $(call MUTANT_OPTS,tb$(1))
 
 TB_RUN_ARGS = +test=$(1) +seed=$(2)
 
@@ -158,7 +186,8 @@ VERILATOR_DFE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                 -Mdir $(DFE_UNIT_DIR) -o Vtb_dfe \
                 $(LINT_WAIVE) -f $(DFE_UNIT_LIST) \
                 $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                $(call COVER_OPTS,unit_dfe)
+                $(call COVER_OPTS,unit_dfe) \
+                $(call MUTANT_OPTS,unit_dfe)
 
 # Slip stage unit testbench, at the layout and product sizes and the size of
 # the proof
@@ -171,7 +200,8 @@ VERILATOR_SLIP = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Mdir $(call SLIP_UNIT_DIR,$(1)) -o Vtb_slip \
                  $(LINT_WAIVE) -f $(SLIP_UNIT_LIST) \
                  $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                 $(call COVER_OPTS,unit_slip$(1))
+                 $(call COVER_OPTS,unit_slip$(1)) \
+                 $(call MUTANT_OPTS,unit_slip$(1))
 
 # MLSE unit testbench at both sizes, with the model's sliding block over DPI
 MLSE_UNIT_LIST := dv/unit/mlse/mlse_unit.f
@@ -189,7 +219,8 @@ VERILATOR_MLSE = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  $(LINT_WAIVE) -f $(MLSE_UNIT_LIST) \
                  $(abspath $(MLSE_DPI_OBJ)) $(abspath $(MODEL_LIB)) -LDFLAGS -lm \
                  $(call VERILATOR_OPT,$(MLSE_UNIT_OPT)) \
-                 $(call COVER_OPTS,unit_mlse$(1))
+                 $(call COVER_OPTS,unit_mlse$(1)) \
+                 $(call MUTANT_OPTS,unit_mlse$(1))
 
 # Adaptation unit testbench, at the layout and product sizes
 ADAPT_UNIT_LIST  := dv/unit/adapt/adapt_unit.f
@@ -202,7 +233,8 @@ VERILATOR_ADAPT = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                   -Mdir $(call ADAPT_UNIT_DIR,$(1)) -o Vtb_adapt \
                   $(LINT_WAIVE) $(ADAPT_UNIT_WAIVE) -f $(ADAPT_UNIT_LIST) \
                   $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                  $(call COVER_OPTS,unit_adapt$(1))
+                  $(call COVER_OPTS,unit_adapt$(1)) \
+                  $(call MUTANT_OPTS,unit_adapt$(1))
 
 # Histogram unit testbench, at the layout and product sizes
 HIST_UNIT_LIST := dv/unit/hist/hist_unit.f
@@ -214,7 +246,8 @@ VERILATOR_HIST = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                  -Mdir $(call HIST_UNIT_DIR,$(1)) -o Vtb_hist \
                  $(LINT_WAIVE) -f $(HIST_UNIT_LIST) \
                  $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                 $(call COVER_OPTS,unit_hist$(1))
+                 $(call COVER_OPTS,unit_hist$(1)) \
+                 $(call MUTANT_OPTS,unit_hist$(1))
 
 # Counters unit testbench, at narrow widths that saturate in a short run
 COUNTERS_UNIT_LIST := dv/unit/counters/counters_unit.f
@@ -226,7 +259,8 @@ VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                      -Mdir $(COUNTERS_UNIT_DIR) -o Vtb_counters \
                      $(LINT_WAIVE) -f $(COUNTERS_UNIT_LIST) \
                      $(call VERILATOR_OPT,$(UNIT_OPT)) \
-                     $(call COVER_OPTS,unit_counters)
+                     $(call COVER_OPTS,unit_counters) \
+                     $(call MUTANT_OPTS,unit_counters)
 
 # record LABEL LINE COMMAND..: runs the command into its own log and appends
 # the label and its result to the results file. A test passes when the command
@@ -269,8 +303,8 @@ BUILD_STEP = build() { \
 # call Verilator without -j, and their compiles then take their slots from
 # the graph's job server, which keeps JOBS processes busy at any time and
 # bounds the builds in flight, and with them the memory, to JOBS.
-TEST_BENCHES := unit_mlse128 tb128 tb16 unit_mlse16 unit_slip128 unit_dfe unit_hist16 \
-                unit_adapt16 unit_adapt128 unit_hist128 unit_slip16 unit_counters unit_slip4
+TEST_BENCHES := unit_mlse128 tb16 unit_mlse16 unit_slip128 unit_dfe unit_hist16 unit_adapt16 \
+                unit_slip16 unit_counters unit_slip4
 
 BENCH_COMMAND_tb16          = $(call VERILATOR_TB,16)
 BENCH_COMMAND_tb128         = $(call VERILATOR_TB,128)
@@ -304,7 +338,9 @@ endef
 
 # A failed build leaves no binary behind, so its runs fail too. A failed
 # model leaves its benches unbuilt, and their runs fail for want of a result.
-$(TEST_DIR)/model.built: $(MODEL_LIB) $(MLSE_DPI_OBJ)
+# The simulator runs wait for the model too. Otherwise make queues them while
+# the model compiles and starts every one of them ahead of the builds.
+$(TEST_DIR)/model.built: $(MODEL_LIB) $(MODEL_SO) $(MLSE_DPI_OBJ)
 	@touch $@
 
 # Every build waits for the model, which four of them link, so that the
@@ -315,8 +351,8 @@ $(TEST_DIR)/%.built: $(TEST_DIR)/model.built
 	@$(BUILD_STEP); rm -f $(call bench_binary,$*); build $* $(BENCH_COMMAND_$*); touch $@
 
 # Unit testbenches, two seeds each except the DFE's
-UNIT_RUNS := $(foreach bench,mlse128 adapt128 hist128 slip128 mlse16 adapt16 hist16 slip16 slip4 \
-               counters,unit/$(bench):1 unit/$(bench):2)
+UNIT_RUNS := $(foreach bench,mlse128 slip128 mlse16 adapt16 hist16 slip16 slip4 counters,\
+               unit/$(bench):1 unit/$(bench):2)
 
 $(eval $(call TEST_RULE,unit/dfe,$(call bench_stamp,unit_dfe),PASS tb_dfe,\
   $(call bench_binary,unit_dfe) +verilator+seed+1 +verilator+rand+reset+2 $(call COVER_RUN,unit/dfe)))
@@ -332,35 +368,50 @@ $(foreach target,$(TARGETS),$(eval $(call TEST_RULE,model/$(target),$(TEST_DIR)/
   sh -c '$(CC) $(CFLAGS) $(addprefix -I,$(C_INCLUDES)) -o $(MODEL_DIR)/$(target) \
   dv/model/$(target).c $(MODEL_LIB) -lm && exec $(MODEL_DIR)/$(target)')))
 
-# Top-level testbench in Verilator. Verilator takes a seed of 0 as a request
-# for a fresh one, so the seeds of the lists start at 1.
-$(foreach size,$(SIZES),$(foreach word,$(TB_TESTS_$(size)),$(eval $(call TEST_RULE,tb$(size)/$(word),\
-  $(call bench_stamp,tb$(size)),TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
-  $(call bench_binary,tb$(size)) $(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word))) \
+# Top-level testbench in Verilator at 16 symbols. Verilator takes a seed of 0
+# as a request for a fresh one, so the seeds of the lists start at 1.
+$(foreach word,$(TB_TESTS_16),$(eval $(call TEST_RULE,tb16/$(word),\
+  $(call bench_stamp,tb16),TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
+  $(call bench_binary,tb16) $(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word))) \
   +verilator+seed+$(call word_seed,$(word)) +verilator+rand+reset+2 \
-  $(call COVER_RUN,tb$(size)/$(word))))))
+  $(call COVER_RUN,tb16/$(word)))))
+
+# The 128-symbol top level and the 128-symbol adaptation and histogram benches
+# carry no coverage, so they run in the simulator, which compiles each run in
+# seconds where Verilator took about 20 minutes for the top level, and also
+# runs the long tests of the top level faster. The design starts from random
+# two-state values drawn by the seed, as in Verilator.
+$(foreach word,$(TB_TESTS_128),$(eval $(call TEST_RULE,tb128/$(word),$(TEST_DIR)/model.built,\
+  TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
+  $(call SIM,$(call RTL_LIST,128) $(TB_LIST),$(MACRO_MODELS) $(call SIM_LIB,$(MODEL_SO)),,$(strip \
+    $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
+
+$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/adapt128:$(seed),$(TEST_DIR)/model.built,PASS tb_adapt,\
+  $(call SIM_UNIT_RANDOM,tb_adapt,fr_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=128,$(seed),+seed=$(seed)))))
+$(foreach seed,1 2,$(eval $(call TEST_RULE,unit/hist128:$(seed),$(TEST_DIR)/model.built,PASS tb_hist,\
+  $(call SIM_UNIT_RANDOM,tb_hist,fr_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=128,$(seed),+seed=$(seed)))))
 
 # Top-level testbench in the simulator, at 16 symbols, then the DFE, slip
 # stage, MLSE, adaptation and histogram unit testbenches there, one seed each
 SIM_UNIT_SEED := 1
 
-$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),,\
+$(foreach word,$(TB_TESTS_SIM),$(eval $(call TEST_RULE,sim/$(word),$(TEST_DIR)/model.built,\
   TEST PASSED $(call word_test,$(word)) $(call word_seed,$(word)),\
-  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(strip \
+  $(call SIM,$(call RTL_LIST,16) $(TB_LIST),$(MACRO_MODELS) $(call SIM_LIB,$(MODEL_SO)),,$(strip \
     $(call word_seed,$(word))),$(call TB_RUN_ARGS,$(call word_test,$(word)),$(call word_seed,$(word)))))))
 
-$(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),,PASS tb_dfe,\
+$(eval $(call TEST_RULE,sim/dfe16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_dfe,\
   $(call SIM_UNIT,tb_dfe,$(DFE_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/slip16:$(SIM_UNIT_SEED),,PASS tb_slip,\
+$(eval $(call TEST_RULE,sim/slip16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_slip,\
   $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/slip4:$(SIM_UNIT_SEED),,PASS tb_slip,\
+$(eval $(call TEST_RULE,sim/slip4:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_slip,\
   $(call SIM_UNIT,tb_slip,$(SLIP_UNIT_LIST),,,FR_SYMBOLS=4 FR_GROUPS=4,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/mlse16:$(SIM_UNIT_SEED),,PASS tb_mlse,\
+$(eval $(call TEST_RULE,sim/mlse16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_mlse,\
   $(call SIM_UNIT,tb_mlse,$(MLSE_UNIT_LIST),dv/unit/mlse/tb_mlse_dpi.c $(MODEL_C),$(C_INCLUDES),\
     FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/adapt16:$(SIM_UNIT_SEED),,PASS tb_adapt,\
+$(eval $(call TEST_RULE,sim/adapt16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_adapt,\
   $(call SIM_UNIT,tb_adapt,$(ADAPT_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
-$(eval $(call TEST_RULE,sim/hist16:$(SIM_UNIT_SEED),,PASS tb_hist,\
+$(eval $(call TEST_RULE,sim/hist16:$(SIM_UNIT_SEED),$(TEST_DIR)/model.built,PASS tb_hist,\
   $(call SIM_UNIT,tb_hist,$(HIST_UNIT_LIST),,,FR_SYMBOLS=16,$(SIM_UNIT_SEED),+seed=$(SIM_UNIT_SEED))))
 
 # An emptied list fails instead of passing with no runs
@@ -468,43 +519,51 @@ synth:
 # Mutants
 # ----------------------------------------------------------------------------
 # Each mutant of the table is applied to its own copy of the RTL under
-# $(MUTANT_DIR)/N. Its bench is built there by mutant-build with the commands
-# above, on a copy of the unchanged build of that bench, and run.py gives each
-# C++ file that the fault left as it was its old time, so that make recompiles
-# only what the fault changed. For that the files are kept apart (no output
-# groups), and the DFG pass is off because it numbers its temporaries across
-# the whole model, so one changed line would rename them in the shared header
-# and every file would recompile. The C++ is compiled at MUTANT_OPT, because
-# a full build takes far longer than the short tests.
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_DIR   := $(BUILD)/mutants
-MUTANT_OPT   := -O0
-MUTANT_RUN   := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
-                --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
+# $(MUTANT_DIR)/N. A unit testbench mutant is built there by mutant-build on a
+# copy of the build of make test, and run.py gives each C++ file that the
+# fault left as it was its old time, so that make recompiles only what the
+# fault changed. For that the unit benches of the mutants (MUTANT_SHARED) are
+# built in make test with their files kept apart (no output groups) and the
+# DFG pass off, because it numbers its temporaries across the whole model, so
+# one changed line would rename them in the shared header and every file
+# would recompile.
+#
+# A top-level mutant runs its test in the simulator by mutant-sim, which
+# compiles the copy in seconds. A Verilator top level took a build of its
+# own and a new verilation of about 40 s for every mutant.
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_RUN := python3 dv/mutants/run.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR) \
+              --builds $(BUILD) --reuse $(subst $(space),$(comma),$(MUTANT_SHARED:unit_%=%)) \
+              --sim-failure '$(SIM_FAILURE)' --model-dir $(abspath $(MODEL_DIR)) --jobs $(JOBS)
 
 # A mutant's bench is a test bench, named without its unit_ prefix
-MUTANT_BUILD = $(or $(BENCH_COMMAND_unit_$(BENCH)),$(BENCH_COMMAND_$(BENCH)))
+MUTANT_BENCH = $(if $(BENCH_COMMAND_unit_$(BENCH)),unit_$(BENCH),$(BENCH))
+MUTANT_BUILD = $(BENCH_COMMAND_$(MUTANT_BENCH))
 
-.PHONY: mutants mutant-build mutant-draw
+.PHONY: mutants mutant-build mutant-sim mutant-draw
 
-mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ)
+# The unit builds are made here when make test has not run
+mutants: $(MODEL_LIB) $(MLSE_DPI_OBJ) $(foreach bench,$(MUTANT_SHARED),$(call bench_stamp,$(bench)))
 	@$(MUTANT_RUN) $(if $(MUTANTS),--only $(MUTANTS)) $(MUTANT_ARGS)
 
-# Run inside a copy by dv/mutants/run.py. The full stage builds the unchanged
-# bench, and the verilate stage writes a mutant's C++ for run.py to compile.
-# The benches are built without coverage, which only slows a verdict.
-MUTANT_STAGE ?= full
-MUTANT_BENCH  = $(MUTANT_BUILD) --output-groups 0 -fno-dfg -CFLAGS $(MUTANT_OPT)
+# Run inside a copy by dv/mutants/run.py. The verilate stage writes a
+# mutant's C++, and the compile stage builds it with the optimization of the
+# bench.
+MUTANT_STAGE    ?= verilate
+MUTANT_MAKEFILE  = $(notdir $(filter-out %_classes.mk,$(wildcard $(BUILD)/$(MUTANT_BENCH)/V*.mk)))
 
-# The optimization goes in by -CFLAGS, which the generated makefile keeps,
-# because run.py compiles a mutant with that makefile alone, and the compiler
-# refuses a precompiled header made with other flags.
-mutant-build: COVER_BUILDS  :=
-mutant-build: VERILATOR_OPT :=
 mutant-build:
 	@if [ -z "$(MUTANT_BUILD)" ]; then echo "no bench $(BENCH)" >&2; exit 1; fi
-	@mkdir -p $(BUILD)
-	$(if $(filter verilate,$(MUTANT_STAGE)),$(subst --binary,--main --exe,$(MUTANT_BENCH)),$(MUTANT_BENCH))
+ifeq ($(MUTANT_STAGE),compile)
+	$(MAKE) -C $(BUILD)/$(MUTANT_BENCH) -f $(MUTANT_MAKEFILE) -j $(JOBS) $(filter OPT_%,$(MUTANT_BUILD))
+else
+	$(subst --binary,--main --exe,$(MUTANT_BUILD))
+endif
+
+# A top-level test at SIZE symbols, named by TEST and SEED
+mutant-sim:
+	@$(call SIM,$(call RTL_LIST,$(SIZE)) $(TB_LIST),$(MACRO_MODELS) $(MODEL_C),$(C_INCLUDES),$(SEED),\
+	  $(call TB_RUN_ARGS,$(TEST),$(SEED)))
 
 # The draw of the table, printed again from the present RTL
 MUTANT_SEED := 41504
