@@ -48,7 +48,7 @@ $(FEC_SELFTEST): dv/fec/model/fr_fec_selftest.c $(FEC_MODEL_LIB)
 # bench takes the small list with every counter narrowed to 8 bits, so that
 # the saturation test reaches the maximum of each in a short run. It runs
 # only that test, so it is compiled without optimization.
-FEC_SIZES      := 4 2 2s
+FEC_TB_SIZES   := 4 2 2s
 FEC_RTL_2s      = $(FEC_RTL_2)
 FEC_DEFINES_2s := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
 FEC_OPT        ?= -O2
@@ -135,7 +135,7 @@ FEC_LABELS += tb$(1)/$(2)
 FEC_RUN_TARGETS += fec-run/tb$(1)/$(subst :,.,$(2))
 endef
 
-$(foreach size,$(FEC_SIZES),$(foreach word,$(FEC_TESTS_$(size)),$(eval $(call FEC_RUN,$(size),$(word)))))
+$(foreach size,$(FEC_TB_SIZES),$(foreach word,$(FEC_TESTS_$(size)),$(eval $(call FEC_RUN,$(size),$(word)))))
 
 fec-run/model/selftest: $(FEC_SELFTEST)
 	@mkdir -p $(FEC_TEST_DIR)
@@ -170,7 +170,7 @@ fec-test-top:
 	status=$$?; \
 	$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) fec-test-top-summary && exit $$status
 
-fec-test-top-build: $(foreach size,$(FEC_SIZES),$(call FEC_STAMP,$(size)))
+fec-test-top-build: $(foreach size,$(FEC_TB_SIZES),$(call FEC_STAMP,$(size)))
 
 fec-test-top-runs: fec-test-top-build $(FEC_RUN_TARGETS)
 
