@@ -1,6 +1,6 @@
 .. ============================================================================
 .. implementation.rst
-.. Synthesis results at both build sizes
+.. Synthesis results of the receiver and the FEC decoder
 .. ============================================================================
 
 =====================
@@ -203,3 +203,77 @@ each was fixed in the RTL with no change of latency.
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
 units. The layout estimate of the whole 128-symbol build leaves 56 ps.
+
+5 FEC decoder
+=============
+
+``make fec-synth`` synthesizes the FEC decoder at four lanes
+(``rtl/fr_fec_top_4.f``) for the same cells, corner, clock and constraints as
+the receiver, with the hierarchy of its units kept. The deskew FIFOs and the
+data delay are built from the ``fakeregfile_128x64`` macro. The table below
+gives the figures that it printed. The worst slack of a unit is taken over its
+register endpoints with ideal clocks.
+
+.. list-table:: FEC decoder synthesis at four lanes
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Macros
+     - Worst slack (ps)
+   * - ``fr_fec_regs``
+     - 1
+     - 9,981
+     - 0
+     - 349
+   * - ``fr_fec_lock``
+     - 4
+     - 9,507
+     - 0
+     - 508
+   * - ``fr_fec_deskew``
+     - 1
+     - 23,822
+     - 16
+     - 470
+   * - ``fr_fec_gearbox``
+     - 1
+     - 17,436
+     - 0
+     - 454
+   * - ``fr_fec_syndrome``
+     - 2
+     - 37,525
+     - 0
+     - 216
+   * - ``fr_fec_kes``
+     - 2
+     - 73,113
+     - 0
+     - 243
+   * - ``fr_fec_chien``
+     - 2
+     - 120,869
+     - 0
+     - 70
+   * - ``fr_fec_correct``
+     - 1
+     - 12,645
+     - 22
+     - 706
+   * - Total
+     -
+     - 565,006
+     - 38
+     - 70
+
+The script takes the worst path of every section of the synthesis tool's
+layout estimate, and that figure is -12 ps. Every negative path runs from a
+register to a port of a repeated unit (the Chien unit's error values, the
+lock's tag, the key from the key equation to the Chien unit), timed against
+the tool's own budget at that port. Two fixes were made in the RTL before
+this run. The Chien unit takes a^255 and a^511 of its inverse in stages of
+their own, taken out of the error-value delay, and the key equation engine
+takes its syndromes at the load and iterates only from the next clock, which
+kept the load select ahead of the two multiplies off the longest path.

@@ -234,18 +234,19 @@ an equivalence proof as its test (``eqy/NAME`` for
 ``dv/mutants/eqy/NAME.eqy``), which reads the unchanged RTL from ``gold/`` and
 the copy from ``rtl/`` and must pass.
 
-Verilator's C++ build takes far longer than a short test, so each bench is
-built in full once from the unchanged RTL, and a mutant's build starts from a
-copy of it. The C++ files that the fault left unchanged get the times of the
+Verilator's C++ build takes far longer than a short test, so a mutant's build
+starts from a copy of the bench built from the unchanged RTL. The unit
+testbenches named in the table are the builds of ``make test`` itself, which
+keep their C++ files apart (no output groups) and run without Verilator's DFG
+pass for this reason, because that pass numbers its temporaries across the
+whole model. The C++ files that the fault left unchanged get the times of the
 unchanged build back, so make recompiles only the files that the fault
-changed. For this the files are kept apart (no output groups), and Verilator's
-DFG pass is off, because it numbers its temporaries across the whole model.
-The benches are built without coverage and compiled at ``-O0``. A fault that
-removes a signal, or leaves one unread, still changes the model's root header,
-which every file includes, and then the whole bench is compiled again. Up to
-``JOBS`` builds and runs go side by side, the top-level bench first because
-its build is the longest, and the last mutants of a run share the spare jobs
-for their compiles.
+changed. A fault that removes a signal, or leaves one unread, still changes
+the model's root header, which every file includes, and then the whole bench
+is compiled again. The top-level mutants run in the simulator, which compiles
+the copy at once, and are killed on the testbench's ``TEST FAILED`` line or a
+failed RTL assertion. Up to ``JOBS`` builds and runs go side by side, the
+largest build first.
 
 ``make mutants MUTANT_ARGS=--record`` also writes each verdict into the result
 column of the table, and ``MUTANTS=1,2`` runs only the mutants named.

@@ -43,10 +43,12 @@ The make targets below run the plan.
      - Contents
    * - ``make test``
      - Unit testbenches, model targets, the top-level tests of
-       ``dv/tb/tests.mk`` at 16 symbols (``TB_TESTS_16``) and 128 symbols
-       (``TB_TESTS_128``) in Verilator, then ``TB_TESTS_SIM`` and the DFE,
-       slip stage (16 and 4 symbols), MLSE, adaptation and histogram unit
-       testbenches at 16 symbols in the simulator
+       ``dv/tb/tests.mk`` at 16 symbols (``TB_TESTS_16``) in Verilator and at
+       128 symbols (``TB_TESTS_128``) in the simulator, the 128-symbol
+       adaptation and histogram unit testbenches in the simulator, then
+       ``TB_TESTS_SIM`` and the DFE, slip stage (16 and 4 symbols), MLSE,
+       adaptation and histogram unit testbenches at 16 symbols in the
+       simulator, then the FEC decoder's steps
    * - ``make formal``
      - Every task of every ``dv/formal/*/*.sby`` file (section 6)
    * - ``make coverage``

@@ -60,7 +60,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, and on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`) |
-| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
 | `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
 | `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, then the FEC decoder's proofs (`fec-formal`) |
@@ -118,7 +118,8 @@ Each figure below names the make target that measured it.
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 191,484 cells (4 macros), 27,998 um2 of cells in a 53,741 um2 core (52.1%), every net routed, 0 router DRC violations, worst setup slack 738.7 ps at WC and 1,114.8 ps at BC, worst hold slack 50.3 ps at WC and 21.2 ps at BC, 7.3 min on four cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in about 4.5 min and the routed one in 3.1 min on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
-| CI run of `make lint test elab coverage formal mutants` on a clean clone | Passed in 28 min 28 s on this 8-core machine with nothing else running, with 175 min of processor time (user and system) and at most 11.8 GB of memory in use, and in 1 h 32 min 11 s on two of its cores (`taskset -c 0,1`, so 2 jobs, with the layout and synthesis running on the other cores), with 179 min of processor time | `.ci/run` |
+| The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs), before the 16 line-code runs at 128 symbols were added | Passed in 57 min 20 s with 109 min of processor time, while other jobs ran on the machine (load average 7 to 13): lint 2 min 42 s, test 47 min 52 s (builds 14 min, runs 34 min), elaboration and coverage 10 s, proofs 2 min 13 s, mutants 4 min 25 s | `.ci/run` |
+| CI run of `make lint test elab coverage formal mutants` on a clean clone, receiver and FEC decoder | CI_FINAL_FIGURE | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -153,7 +154,7 @@ missed target and every known weakness, one line each.
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
-| CI time on two cores | Weakness | The two-core clean-clone run took 1 h 32 min, inside the two-hour CI limit with 28 min to spare, not a wide margin. Lint took about 6 min, the builds about 32 min (the 128-symbol top level and MLSE unit testbench 1,331 s and 975 s side by side), the test runs and coverage about 31 min, the proofs 3 min and the mutants 23 min |
+| CI time on two cores | Missed target | The receiver's share of a two-core run is to be at most 60 minutes. The best of two attempts took 57 min 20 s before the 16 line-code runs at 128 symbols joined, and those add about 5 min 20 s (40 s each in the simulator, two at a time), so the share is about 63 minutes. The remaining large items are the 15 s floor of a 128-symbol run in the simulator and the 684 s build of the 128-symbol MLSE unit testbench |
 
 ## FEC decoder
 
