@@ -42,8 +42,10 @@ module fr_fec_chien
   // Constants
   // --------------------------------------------------------------------------
   // A term of exponent e at symbol k of the codeword is c alpha^(e(k-543)).
-  // The scan register starts at symbol 0, steps by UNITS symbols a clock, and
-  // unit u of the word adds alpha^(eu).
+  // The scan register holds c alpha^(ek) for the first symbol k of the word,
+  // so it loads the key as it comes and steps by UNITS symbols a clock. Unit u
+  // of the word multiplies by alpha^(e(u-543)), which keeps every multiply off
+  // the path from the key port.
   function automatic lambda_terms_t lambda_constants(input int symbols);
     for (int i = 0; i <= T; i++) begin
       lambda_constants[i] = gf_alpha(i * symbols);
@@ -58,20 +60,18 @@ module fr_fec_chien
 
   function automatic lambda_unit_table_t lambda_unit_constants();
     for (int u = 0; u < UNITS; u++) begin
-      lambda_unit_constants[u] = lambda_constants(u);
+      lambda_unit_constants[u] = lambda_constants(u - (CODE_N - 1));
     end
   endfunction
 
   function automatic omega_unit_table_t omega_unit_constants();
     for (int u = 0; u < UNITS; u++) begin
-      omega_unit_constants[u] = omega_constants(u);
+      omega_unit_constants[u] = omega_constants(u - (CODE_N - 1));
     end
   endfunction
 
-  localparam lambda_terms_t LAMBDA_LOAD = lambda_constants(-(CODE_N - 1));
   localparam lambda_terms_t LAMBDA_STEP = lambda_constants(UNITS);
   localparam lambda_unit_table_t LAMBDA_UNIT = lambda_unit_constants();
-  localparam omega_terms_t OMEGA_LOAD = omega_constants(-(CODE_N - 1));
   localparam omega_terms_t OMEGA_STEP = omega_constants(UNITS);
   localparam omega_unit_table_t OMEGA_UNIT = omega_unit_constants();
 
@@ -99,12 +99,8 @@ module fr_fec_chien
 
   always_ff @(posedge clk) begin
     if (key.valid) begin
-      for (int i = 0; i <= T; i++) begin
-        lambda_term[i] <= gf_mul(key.lambda[i], LAMBDA_LOAD[i]);
-      end
-      for (int i = 0; i < T; i++) begin
-        omega_term[i] <= gf_mul(key.omega[i], OMEGA_LOAD[i]);
-      end
+      lambda_term       <= key.lambda;
+      omega_term        <= key.omega;
       scan_info.length  <= key.length;
       scan_info.nonzero <= key.nonzero;
     end else if (scan_valid) begin
