@@ -29,6 +29,13 @@ module fr_fec_kes_engine
   localparam int STEP_W = $clog2(STEPS + 1);
   localparam int ORDER_W = $clog2(PARITY + 1) + 1;
 
+  // delta_0 and gamma scale every cell in both iterations, and a single
+  // register or gate for each missed the clock behind its buffer tree. They
+  // are held and computed once for every CELLS_PER_COPY cells instead, and so
+  // are delta_1 and theta_0, from which the second iteration's delta_0 comes.
+  localparam int CELLS_PER_COPY = 8;
+  localparam int COPIES = (CELLS + CELLS_PER_COPY - 1) / CELLS_PER_COPY;
+
   typedef logic [STEP_W-1:0] step_t;
   typedef logic signed [ORDER_W-1:0] order_t;
 
@@ -43,15 +50,19 @@ module fr_fec_kes_engine
   // Iteration
   // --------------------------------------------------------------------------
   // order is riBM's k, which equals the iteration count less twice the
-  // register length.
-  function automatic state_t iterate(input state_t state);
+  // register length. Cell i multiplies by delta_zero[i] and gamma[i], the
+  // copies of delta_0 and gamma that serve it.
+  typedef gf_t [CELLS-1:0] cell_values_t;
+
+  function automatic state_t iterate(input state_t state, input cell_values_t delta_zero,
+                                     input cell_values_t gamma);
     gf_t    [CELLS:0] extended;
     logic             swap;
     state_t           next;
     extended = {gf_t'(0), state.delta};
     swap     = state.delta[0] != '0 && state.order >= 0;
     for (int i = 0; i < CELLS; i++) begin
-      next.delta[i] = gf_mul(state.gamma, extended[i+1]) ^ gf_mul(state.delta[0], state.theta[i]);
+      next.delta[i] = gf_mul(gamma[i], extended[i+1]) ^ gf_mul(delta_zero[i], state.theta[i]);
       next.theta[i] = swap ? extended[i+1] : state.theta[i];
     end
     next.gamma = swap ? state.delta[0] : state.gamma;
@@ -75,22 +86,75 @@ module fr_fec_kes_engine
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  state_t state;
-  state_t next_state;
-  step_t  step;
-  logic   running;
+  typedef gf_t [COPIES-1:0] copies_t;
+
+  state_t       state;
+  state_t       loaded;
+  state_t       middle;
+  state_t       next_state;
+  step_t        step;
+  logic         running;
+  logic         first_swap;
+  copies_t      middle_delta_zero;
+  copies_t      middle_gamma;
+  cell_values_t first_delta_zero;
+  cell_values_t first_gamma;
+  cell_values_t second_delta_zero;
+  cell_values_t second_gamma;
+
+  // The copies must stay apart in synthesis, or the fan-out comes back
+  (* keep *)
+  copies_t      delta_zero_copy;
+  (* keep *)
+  copies_t      gamma_copy;
+  (* keep *)
+  copies_t      delta_one_copy;
+  (* keep *)
+  copies_t      theta_zero_copy;
 
   // The load takes the syndromes as they come and iterates only from the
   // next clock, because its select would otherwise sit ahead of the two
-  // multiplies on the longest path.
-  assign running    = step != '0 && step != step_t'(STEPS);
-  assign next_state = iterate(iterate(state));
+  // multiplies on the longest path. The state iterates on while idle, because
+  // nothing reads it before the next load and a hold would add a select.
+  assign running = step != '0 && step != step_t'(STEPS);
+  assign loaded = initial_state(syndrome);
+
+  // delta_0 and gamma after the first iteration, once from each copy
+  assign first_swap = state.delta[0] != '0 && state.order >= 0;
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      middle_delta_zero[copy] = gf_mul(gamma_copy[copy], delta_one_copy[copy]) ^
+          gf_mul(delta_zero_copy[copy], theta_zero_copy[copy]);
+      middle_gamma[copy] = first_swap ? delta_zero_copy[copy] : gamma_copy[copy];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CELLS; i++) begin
+      first_delta_zero[i]  = delta_zero_copy[i/CELLS_PER_COPY];
+      first_gamma[i]       = gamma_copy[i/CELLS_PER_COPY];
+      second_delta_zero[i] = middle_delta_zero[i/CELLS_PER_COPY];
+      second_gamma[i]      = middle_gamma[i/CELLS_PER_COPY];
+    end
+  end
+
+  assign middle     = iterate(state, first_delta_zero, first_gamma);
+  assign next_state = iterate(middle, second_delta_zero, second_gamma);
 
   always_ff @(posedge clk) begin
     if (load) begin
-      state <= initial_state(syndrome);
-    end else if (running) begin
-      state <= next_state;
+      state           <= loaded;
+      delta_zero_copy <= {COPIES{loaded.delta[0]}};
+      gamma_copy      <= {COPIES{loaded.gamma}};
+      delta_one_copy  <= {COPIES{loaded.delta[1]}};
+      theta_zero_copy <= {COPIES{loaded.theta[0]}};
+    end else begin
+      state           <= next_state;
+      delta_zero_copy <= {COPIES{next_state.delta[0]}};
+      gamma_copy      <= {COPIES{next_state.gamma}};
+      delta_one_copy  <= {COPIES{next_state.delta[1]}};
+      theta_zero_copy <= {COPIES{next_state.theta[0]}};
     end
   end
 
@@ -155,6 +219,13 @@ module fr_fec_kes_engine
 
   a_step_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({load, step}));
+
+  // The copies stand for delta_0 and gamma while the engine works
+  a_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running || done |-> delta_zero_copy == {COPIES{state.delta[0]}} &&
+      gamma_copy == {COPIES{state.gamma}} && delta_one_copy == {COPIES{state.delta[1]}} &&
+      theta_zero_copy == {COPIES{state.theta[0]}});
 `endif
 
 endmodule
