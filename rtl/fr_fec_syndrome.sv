@@ -61,10 +61,10 @@ module fr_fec_syndrome
     end
   end
 
+  // The word sum is read only under word_valid, so it loads every clock and
+  // keeps the select off the sum tree.
   always_ff @(posedge clk) begin
-    if (valid) begin
-      word_sum <= word_sum_next;
-    end
+    word_sum <= word_sum_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
