@@ -21,8 +21,9 @@ module fr_fec_kes_engine
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  // The discrepancy array runs from 0 to 3T. Each clock after the load takes
-  // two of the 2T iterations, and the last two go straight to the result.
+  // The discrepancy array runs from 0 to 3T. The load takes the first of the
+  // 2T iterations, each clock after it two, and the last one goes straight to
+  // the result.
   localparam int CELLS = 3 * T + 1;
   localparam int ITERATIONS_PER_CLOCK = 2;
   localparam int STEPS = PARITY / ITERATIONS_PER_CLOCK;
@@ -112,12 +113,13 @@ module fr_fec_kes_engine
   (* keep *)
   copies_t      theta_zero_copy;
 
-  // The load takes the syndromes as they come and iterates only from the
-  // next clock, because its select would otherwise sit ahead of the two
-  // multiplies on the longest path. The state iterates on while idle, because
-  // nothing reads it before the next load and a hold would add a select.
+  // The load takes the first iteration on the syndromes as they come, where
+  // gamma is one, and the result takes the last one. Only the running state
+  // then has two multiplies in a row. The state iterates on while idle,
+  // because nothing reads it before the next load and a hold would add a
+  // select.
   assign running = step != '0 && step != step_t'(STEPS);
-  assign loaded = initial_state(syndrome);
+  assign loaded = iterate(initial_state(syndrome), {CELLS{syndrome[0]}}, {CELLS{gf_t'(1)}});
 
   // delta_0 and gamma after the first iteration, once from each copy
   assign first_swap = state.delta[0] != '0 && state.order >= 0;
@@ -179,21 +181,21 @@ module fr_fec_kes_engine
   // --------------------------------------------------------------------------
   // Result
   // --------------------------------------------------------------------------
-  // The result is the last two iterations while step is STEPS, and the
+  // The result is the last iteration while step is STEPS, and the
   // engine takes new syndromes at that edge.
   logic [ORDER_W-1:0] twice_length;
 
   assign busy         = running;
   assign done         = step == step_t'(STEPS);
-  assign twice_length = ORDER_W'(PARITY) - ORDER_W'(next_state.order);
+  assign twice_length = ORDER_W'(PARITY) - ORDER_W'(middle.order);
   assign length       = twice_length[LENGTH_W:1];
 
   always_comb begin
     for (int i = 0; i <= T; i++) begin
-      lambda[i] = next_state.delta[T+i];
+      lambda[i] = middle.delta[T+i];
     end
     for (int i = 0; i < T; i++) begin
-      omega[i] = next_state.delta[i];
+      omega[i] = middle.delta[i];
     end
   end
 
