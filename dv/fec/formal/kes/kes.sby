@@ -7,7 +7,10 @@
 # with sets at least PAIR_WORDS edges apart. Only the valid bits, the nonzero
 # flag and the engine counters reach the properties. The result multiplexer
 # carries the valid bit and the data in one cell, so splitcells cuts it by
-# bit, and opt_clean then drops the GF(2^10) datapath of the engines.
+# bit, and opt_clean then drops the GF(2^10) datapath of the engines. The
+# engines mark their register copies keep for synthesis, so the attribute is
+# taken off first, or the datapath stays and the proof takes several times as
+# long.
 #
 # k-induction closes at a depth of 17, one more than the key latency. The
 # base case runs to 28 steps at four lanes and 24 at two, far enough for the
@@ -41,6 +44,7 @@ prove_4: read_slang -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engi
 prove_2: read_slang -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
 cover_4: read_slang -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
 cover_2: read_slang -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+setattr -unset keep w:*
 prep -flatten -top kes_formal
 splitcells
 opt_clean
