@@ -224,56 +224,64 @@ register endpoints with ideal clocks.
      - Worst slack (ps)
    * - ``fr_fec_regs``
      - 1
-     - 9,981
+     - 9,984
      - 0
-     - 349
+     - 318
    * - ``fr_fec_lock``
      - 4
-     - 9,507
+     - 9,577
      - 0
-     - 508
+     - 511
    * - ``fr_fec_deskew``
      - 1
-     - 23,822
+     - 23,782
      - 16
-     - 470
+     - 530
    * - ``fr_fec_gearbox``
      - 1
-     - 17,436
+     - 17,338
      - 0
-     - 454
+     - 159
    * - ``fr_fec_syndrome``
      - 2
-     - 37,525
+     - 36,973
      - 0
-     - 216
+     - 237
    * - ``fr_fec_kes``
      - 2
-     - 73,113
+     - 82,321
      - 0
-     - 243
+     - 302
    * - ``fr_fec_chien``
      - 2
-     - 120,869
+     - 121,160
      - 0
-     - 70
+     - 129
    * - ``fr_fec_correct``
      - 1
-     - 12,645
+     - 12,392
      - 22
-     - 706
+     - 886
    * - Total
      -
-     - 565,006
+     - 582,728
      - 38
-     - 70
+     - 129
 
-The script takes the worst path of every section of the synthesis tool's
-layout estimate, and that figure is -12 ps. Every negative path runs from a
-register to a port of a repeated unit (the Chien unit's error values, the
-lock's tag, the key from the key equation to the Chien unit), timed against
-the tool's own budget at that port. Two fixes were made in the RTL before
-this run. The Chien unit takes a^255 and a^511 of its inverse in stages of
-their own, taken out of the error-value delay, and the key equation engine
-takes its syndromes at the load and iterates only from the next clock, which
-kept the load select ahead of the two multiplies off the longest path.
+The layout estimate of the whole design leaves 52 ps, on the Chien unit's
+evaluation of omega. The script also takes the worst path of every section of
+the estimate, and that figure is -13 ps. The paths below 50 ps there run from
+a register to a port of a repeated unit (the Chien unit's decision and error
+values, the lock's tag, the key from the key equation to the Chien unit),
+timed against the synthesis tool's own budget at that port, while the whole
+paths through those ports keep more than 1,100 ps.
+
+The following changes were made in the RTL for timing. The Chien unit takes
+a^255 and a^511 of its inverse in stages of their own, taken out of the
+error-value delay, and its scan registers load the key as it arrives, with the
+load factor moved into the per-unit constants. The key equation engine keeps
+a copy of ``delta_0``, ``gamma``, ``delta_1`` and ``theta_0`` for every eight
+cells (kept apart from synthesis by an attribute) to cut their fan-out, takes
+its first iteration with the load and its last in the result, and iterates
+while idle so that no hold select sits in the loop. The syndrome unit loads
+its word sum every clock.

@@ -220,7 +220,7 @@ Each figure below names the make target that measured it.
 | Gearbox delivers every unit once and in order | Proved by k-induction (depth 2) at 2 lanes, with a cover task | `make formal` (`fec-formal-gearbox`) |
 | Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
 | Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
-| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 565,006 cells and 38 register-file macros, worst register-endpoint slack 70 ps (`fr_fec_chien`), layout estimate -12 ps | `make fec-synth` (outside CI) |
+| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 582,728 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 
 ### Known issues
 
@@ -228,7 +228,7 @@ Each figure below names the make target that measured it.
 |---|---|---|
 | FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
 | FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. On the loaded 8-core machine its top-level runs took 2,258 s of run time, so the share is estimated near or above its 35-minute limit once coverage and mutants join |
-| FEC timing margin | Missed target | `make fec-synth` gives a layout estimate of -12 ps at unit ports (`fr_fec_chien` to its error values, the lock's tag, the key crossing), while every register endpoint keeps 70 ps |
+| FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
 | FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
