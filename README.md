@@ -119,7 +119,6 @@ Each figure below names the make target that measured it.
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in about 4.5 min and the routed one in 3.1 min on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
 | The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs), before the 16 line-code runs at 128 symbols were added | Passed in 57 min 20 s with 109 min of processor time, while other jobs ran on the machine (load average 7 to 13): lint 2 min 42 s, test 47 min 52 s (builds 14 min, runs 34 min), elaboration and coverage 10 s, proofs 2 min 13 s, mutants 4 min 25 s | `.ci/run` |
-| CI run of `make lint test elab coverage formal mutants` on a clean clone, receiver and FEC decoder | CI_FINAL_FIGURE | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -227,7 +226,8 @@ Each figure below names the make target that measured it.
 | Item | Kind | Reason |
 |---|---|---|
 | FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
-| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. On the loaded 8-core machine its top-level runs took 2,258 s of run time, so the share is estimated near or above its 35-minute limit once coverage and mutants join |
+| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. In the last clean-clone run on six cores of this machine its top-level runs took 1,027 s of run time and every FEC step passed, so the share is estimated near its 35-minute limit once coverage and mutants join |
+| Eight-core CI time | Not measured | The whole CI on eight cores, with the FEC decoder and the simulator runs of the receiver, was not timed with the machine otherwise idle |
 | FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
