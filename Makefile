@@ -662,7 +662,9 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/fec/fec.mk
-include syn/fec_synth.mk
+# The mutant runner's copies of the tree hold no syn/, so the synthesis rules
+# are optional there
+-include syn/fec_synth.mk
 
 lint: fec-lint
 test: fec-test
