@@ -151,27 +151,6 @@ package fr_fec_pkg;
     return ALPHA_POWER[reduced];
   endfunction
 
-  // Square, a linear map over GF(2)
-  function automatic gf_t gf_square(input gf_t a);
-    return gf_mul(a, a);
-  endfunction
-
-  // a^(2^10 - 2), zero for zero. Four multiplies in the chain
-  // a^3, a^15, a^255, a^511, then one squaring.
-  function automatic gf_t gf_inverse(input gf_t a);
-    gf_t a2;
-    gf_t a3;
-    gf_t a15;
-    gf_t a255;
-    gf_t a511;
-    a2   = gf_square(a);
-    a3   = gf_mul(a2, a);
-    a15  = gf_mul(gf_square(gf_square(a3)), a3);
-    a255 = gf_mul(gf_square(gf_square(gf_square(gf_square(a15)))), a15);
-    a511 = gf_mul(gf_square(a255), a);
-    return gf_square(a511);
-  endfunction
-
   // --------------------------------------------------------------------------
   // Unit interfaces
   // --------------------------------------------------------------------------
