@@ -407,9 +407,13 @@ def main():
         if test.binary and bench not in set(arguments.reuse.split(",")):
             sys.exit(f"error: no build of make test is named for {bench}")
 
-    # The unchanged tests come first. The mutants of the units follow,
-    # because each of them takes a build, and the simulator runs fill the
-    # slots behind them.
+    # The unchanged tests come first. The mutants of the units follow, the
+    # largest build first, because each of them takes a build, and the
+    # simulator runs fill the slots behind them.
+    def build_size(test):
+        folder = os.path.join(arguments.builds, os.path.dirname(test.binary))
+        return sum(os.path.getsize(path) for path in glob.glob(os.path.join(folder, "*.cpp")))
+
     slots = Slots(arguments.jobs)
     start = time.monotonic()
     base_results = {}
@@ -421,7 +425,9 @@ def main():
                 job = pool.submit(run_base_test, root, arguments.builds, folder, test,
                                   arguments.run_timeout)
                 pending[job] = "base test"
-        for mutant in sorted(mutants, key=lambda item: not item.test.binary):
+        units = [mutant for mutant in mutants if mutant.test.binary]
+        units.sort(key=lambda item: build_size(item.test), reverse=True)
+        for mutant in units + [mutant for mutant in mutants if not mutant.test.binary]:
             job = pool.submit(run_mutant, root, directory, arguments.builds, mutant,
                               arguments.model_dir, arguments, slots)
             pending[job] = "mutant"
