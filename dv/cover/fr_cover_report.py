@@ -3,7 +3,12 @@
 # fr_cover_report.py
 # Line, branch and cover point report of merged coverage
 # ============================================================================
-"""Usage: fr_cover_report.py MERGED RESULTS DATA_DIR EXCLUSIONS BUILDS RTL_LIST.."""
+"""Usage: fr_cover_report.py [--files GLOB] [--points PREFIX] MERGED RESULTS DATA_DIR EXCLUSIONS
+BUILDS RTL_LIST..
+
+--files keeps the RTL files that match GLOB, and each of them must then have
+data. --points names the folder of the cover points (dv/cover/ by default).
+"""
 
 import fnmatch
 import os
@@ -13,11 +18,14 @@ import sys
 BAR = 90.0
 BRANCHES = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
-merged, results, data_dir, exclusions, builds = sys.argv[1:6]
-builds, rtl_lists, errors = builds.split(), sys.argv[6:], []
+arguments, options = sys.argv[1:], {"--files": None, "--points": "dv/cover/"}
+while arguments and arguments[0] in options:
+    options[arguments[0]], arguments = arguments[1], arguments[2:]
+merged, results, data_dir, exclusions, builds = arguments[:5]
+builds, rtl_lists, errors = builds.split(), arguments[5:], []
 
 # Every passed run of a measured build must have left its data
-for label, result in (line.split() for line in open(results) if line.strip()):
+for label, result in (line.split()[:2] for line in open(results) if line.strip()):
     build = label.split("/")[0] if label.startswith("tb") else label.split(":")[0].replace("/", "_")
     data = os.path.join(data_dir, label.replace("/", "_").replace(":", "_") + ".dat")
     if build in builds and result == "pass" and not os.path.exists(data):
@@ -26,6 +34,8 @@ for label, result in (line.split() for line in open(results) if line.strip()):
 # RTL files of both builds
 rtl = sorted({line.strip() for name in rtl_lists for line in open(name)
               if line.strip().endswith(".sv")})
+if options["--files"]:
+    rtl = fnmatch.filter(rtl, options["--files"])
 
 # Exclusions, one a line: FILE_GLOB | LINE_TEXT | REASON. The text must match
 # exactly one line of each file, except `ifndef SYNTHESIS, which takes every
@@ -72,7 +82,7 @@ for text in open(merged):
     name, kind, comment = fields["f"], fields["t"], fields["o"]
     if kind not in ("user", "line", "branch"):
         errors.append(f"unknown point type {kind} at {name}:{fields['l']}")
-    elif kind == "user" and name.startswith("dv/cover/"):
+    elif kind == "user" and name.startswith(options["--points"]):
         covers[comment] = covers.get(comment, 0) + count
     elif kind != "user" and name in excluded:
         first = int(fields["l"])
@@ -102,6 +112,8 @@ for name in rtl + ["total"]:
     print(f"{name:28} {line} {branch}")
     if line_low or branch_low:
         errors.append(f"{name} below {BAR:.0f}%")
+    if options["--files"] and name != "total" and not any(k[0] == name for k in lines_hit):
+        errors.append(f"{name} has no coverage data")
 
 missed = sorted({f"{k[0]}:{k[1]}" for k, v in lines_hit.items() if not v} |
                 {f"{k[0]}:{k[1]} {k[3]}" for k, v in branches.items() if not v})
