@@ -44,6 +44,13 @@ NOT_A_CHECK = re.compile(r"didn't converge|Segmentation fault|internal error", r
 # Lines either side of the table's line number in which the old text is sought
 WINDOW = 3
 
+# Set by --benches, --build-target and --proofs for a table of other benches.
+# Each bench row is a label pattern with named groups, and the bench, binary,
+# pass line and arguments that the groups fill in.
+BENCHES = []
+BUILD_TARGET = "mutant-build"
+PROOFS = os.path.join("dv", "mutants", "eqy")
+
 
 class Slots:
     """Counts the mutants in progress, so that the last few share the spare jobs."""
@@ -74,8 +81,19 @@ class Test:
         if match:
             self.bench = "eqy"
             self.binary = ""
-            self.proof = os.path.join("dv", "mutants", "eqy", match.group(1) + ".eqy")
+            self.proof = os.path.join(PROOFS, match.group(1) + ".eqy")
             return
+        for pattern, bench, binary, pass_line, arguments in BENCHES:
+            match = pattern.match(label)
+            if match:
+                fields = match.groupdict()
+                self.bench = bench.format(**fields)
+                self.binary = binary.format(**fields)
+                self.pass_line = pass_line.format(**fields)
+                self.arguments = arguments.format(**fields).split()
+                return
+        if BENCHES:
+            raise ValueError(f"unknown test label {label}")
         match = TOP.match(label)
         if match:
             size, name, seed = match.groups()
@@ -201,7 +219,7 @@ def call(command, log, timeout, folder=None):
 
 
 def verilate(folder, bench, stage, model_dir, log, timeout, threads=1):
-    command = ["make", "--no-print-directory", "-C", folder, "mutant-build", f"BENCH={bench}",
+    command = ["make", "--no-print-directory", "-C", folder, BUILD_TARGET, f"BENCH={bench}",
                f"MUTANT_STAGE={stage}", "BUILD=obj", f"MODEL_DIR={model_dir}", f"JOBS={threads}"]
     status = call(command, log, timeout)
     if status is None:
@@ -353,6 +371,7 @@ def fault_and_run(root, directory, base_folder, mutant, model_dir, arguments, sl
 # Main
 # ----------------------------------------------------------------------------
 def main():
+    global BUILD_TARGET, PROOFS
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--dir", required=True)
@@ -364,7 +383,21 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
     parser.add_argument("--record", action="store_true",
                         help="write the verdicts into the table's result column")
+    parser.add_argument("--benches", help="table of test label patterns and their benches")
+    parser.add_argument("--build-target", default="mutant-build",
+                        help="make target that builds a bench inside a copy")
+    parser.add_argument("--proofs", default=os.path.join("dv", "mutants", "eqy"),
+                        help="folder of the equivalence proofs")
     arguments = parser.parse_args()
+
+    BUILD_TARGET, PROOFS = arguments.build_target, arguments.proofs
+    if arguments.benches:
+        with open(arguments.benches, encoding="utf-8") as table:
+            rows = [line.rstrip("\n").split("\t") for line in table
+                    if line.strip() and not line.startswith("#")]
+        BENCHES.extend((re.compile(row[0]), *row[1:5]) for row in rows[1:] if len(row) == 5)
+        if len(BENCHES) != len(rows) - 1:
+            sys.exit(f"error: {arguments.benches}: every row needs five fields")
 
     root = os.getcwd()
     directory = os.path.abspath(arguments.dir)
