@@ -25,7 +25,7 @@ LIST=rtl/fr_fec_top_4.f
 # Every FEC file of the draw must match exactly one unit.
 UNITS="
 lock        fr_fec_lock fr_fec_lock_*
-deskew      fr_fec_deskew fr_fec_deskew_*
+deskew      fr_fec_deskew fr_fec_deskew_* fr_fec_align_*
 gearbox     fr_fec_gearbox fr_fec_gearbox_*
 syndrome    fr_fec_syndrome
 kes         fr_fec_kes fr_fec_kes_*
