@@ -1,0 +1,42 @@
+# ============================================================================
+# cover.mk
+# Line and branch coverage of the FEC RTL
+# ============================================================================
+
+VERILATOR_COVERAGE ?= verilator_coverage
+
+# Every run of make fec-test in a coverage build writes its own data file to
+# FEC_COVER_DATA, named by its label with / and : as _ (tb4_fec_smoke_1.dat
+# for tb4/fec_smoke:1). A passed run of a build in FEC_COVER_BUILDS must have
+# left its file. The results of benches that keep their own list are read
+# from FEC_COVER_RESULTS as well.
+FEC_COVER_DATA    ?= $(FEC_BUILD)/coverage
+FEC_COVER_BUILDS  ?= tb4 tb2 unit_regs4 unit_regs2
+FEC_COVER_RESULTS ?= $(FEC_RESULTS) $(wildcard $(FEC_BUILD)/unit_*/results)
+FEC_COVER_OUT     := $(FEC_BUILD)/cover
+FEC_COVER_EXCLUDE := dv/fec/cover/exclusions
+FEC_COVER_FILES   := rtl/fr_fec_*.sv
+FEC_COVER_POINTS  := dv/fec/
+FEC_COVER_REPORT  := dv/cover/fr_cover_report.py
+
+FEC_COVERAGE_STEPS += fec-coverage-report
+
+.PHONY: fec-coverage-report
+
+# Merges the data of the last make fec-test, annotates the sources and
+# reports every FEC file of both builds against the bar
+fec-coverage-report:
+	@rm -rf $(FEC_COVER_OUT); mkdir -p $(FEC_COVER_OUT); \
+	cat $(FEC_COVER_RESULTS) > $(FEC_COVER_OUT)/results 2>/dev/null; \
+	if [ ! -s $(FEC_COVER_OUT)/results ]; then echo "no FEC test results" >&2; exit 1; fi; \
+	data=$$(ls $(FEC_COVER_DATA)/*.dat 2>/dev/null); \
+	if [ -z "$$data" ]; then echo "no coverage data in $(FEC_COVER_DATA)" >&2; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(FEC_COVER_OUT)/merged.dat $$data > $(FEC_COVER_OUT)/merge.log 2>&1 || \
+	  { cat $(FEC_COVER_OUT)/merge.log; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(FEC_COVER_OUT)/annotated --annotate-points \
+	  $(FEC_COVER_OUT)/merged.dat > $(FEC_COVER_OUT)/annotate.log 2>&1 || \
+	  { cat $(FEC_COVER_OUT)/annotate.log; exit 1; }; \
+	python3 $(FEC_COVER_REPORT) --files '$(FEC_COVER_FILES)' --points $(FEC_COVER_POINTS) \
+	  $(FEC_COVER_OUT)/merged.dat $(FEC_COVER_OUT)/results $(FEC_COVER_DATA) $(FEC_COVER_EXCLUDE) \
+	  "$(FEC_COVER_BUILDS)" $(call FEC_LIST,4) $(call FEC_LIST,2) | tee $(FEC_COVER_OUT)/report.txt; \
+	exit $${PIPESTATUS[0]}
