@@ -7,7 +7,8 @@
 BUILDS RTL_LIST..
 
 --files keeps the RTL files that match GLOB, and each of them must then have
-data. --points names the folder of the cover points (dv/cover/ by default).
+data unless an exclusion takes the whole file. --points names the folder of the
+cover points (dv/cover/ by default).
 """
 
 import fnmatch
@@ -40,8 +41,9 @@ if options["--files"]:
 # Exclusions, one a line: FILE_GLOB | LINE_TEXT | REASON. The text must match
 # exactly one line of each file, except `ifndef SYNTHESIS, which takes every
 # such region. A match that opens a region excludes the region to its end.
-REGIONS = {"`ifndef SYNTHESIS": "`endif", "function ": "endfunction"}
-excluded = {name: set() for name in rtl}
+REGIONS = {"`ifndef SYNTHESIS": "`endif", "function ": "endfunction", "module ": "endmodule",
+           "package ": "endpackage"}
+excluded, whole = {name: set() for name in rtl}, set()
 for number, entry in enumerate(open(exclusions), 1):
     if not entry.strip() or entry.startswith("#"):
         continue
@@ -62,6 +64,8 @@ for number, entry in enumerate(open(exclusions), 1):
             last = first if end is None else next(
                 i for i in range(first, len(lines) + 1) if end in lines[i - 1])
             excluded[name].update(range(first, last + 1))
+            if end in ("endmodule", "endpackage"):
+                whole.add(name)
 
 # Points of the merged data, keyed without the hierarchy so that every build
 # and instance of one source point counts once
@@ -112,7 +116,8 @@ for name in rtl + ["total"]:
     print(f"{name:28} {line} {branch}")
     if line_low or branch_low:
         errors.append(f"{name} below {BAR:.0f}%")
-    if options["--files"] and name != "total" and not any(k[0] == name for k in lines_hit):
+    if (options["--files"] and name not in whole | {"total"} and
+            not any(k[0] == name for k in lines_hit)):
         errors.append(f"{name} has no coverage data")
 
 missed = sorted({f"{k[0]}:{k[1]}" for k, v in lines_hit.items() if not v} |
