@@ -8,11 +8,11 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Every run of make fec-test in a coverage build writes its own data file to
 # FEC_COVER_DATA, named by its label with / and : as _ (tb4_fec_smoke_1.dat
 # for tb4/fec_smoke:1). A passed run of a build in FEC_COVER_BUILDS must have
-# left its file. The results of benches that keep their own list are read
-# from FEC_COVER_RESULTS as well.
+# left its file. The results of every FEC step are read from
+# FEC_COVER_RESULTS.
 FEC_COVER_DATA    ?= $(FEC_BUILD)/coverage
 FEC_COVER_BUILDS  ?= tb4 tb2 unit_regs4 unit_regs2
-FEC_COVER_RESULTS ?= $(FEC_RESULTS) $(wildcard $(FEC_BUILD)/unit_*/results)
+FEC_COVER_RESULTS  = $(FEC_RESULTS) $(FEC_UNIT_RESULTS) $(FEC_SMOKE_RESULTS) $(FEC_STEP_RESULTS)
 FEC_COVER_OUT     := $(FEC_BUILD)/cover
 FEC_COVER_EXCLUDE := dv/fec/cover/exclusions
 FEC_COVER_FILES   := rtl/fr_fec_*.sv
@@ -27,7 +27,7 @@ FEC_COVERAGE_STEPS += fec-coverage-report
 # reports every FEC file of both builds against the bar
 fec-coverage-report:
 	@rm -rf $(FEC_COVER_OUT); mkdir -p $(FEC_COVER_OUT); \
-	cat $(FEC_COVER_RESULTS) > $(FEC_COVER_OUT)/results 2>/dev/null; \
+	cat $(wildcard $(FEC_COVER_RESULTS)) /dev/null > $(FEC_COVER_OUT)/results; \
 	if [ ! -s $(FEC_COVER_OUT)/results ]; then echo "no FEC test results" >&2; exit 1; fi; \
 	data=$$(ls $(FEC_COVER_DATA)/*.dat 2>/dev/null); \
 	if [ -z "$$data" ]; then echo "no coverage data in $(FEC_COVER_DATA)" >&2; exit 1; fi; \
