@@ -172,7 +172,7 @@ def record_results(path, verdicts):
 # ----------------------------------------------------------------------------
 # Copy and fault
 # ----------------------------------------------------------------------------
-LINKED = ("Makefile", "dv", "include", "tools")
+LINKED = ("Makefile", "dv", "include", "syn", "tools")
 
 
 def make_copy(root, folder):
