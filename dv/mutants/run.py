@@ -194,6 +194,9 @@ def apply_fault(folder, mutant):
     low = max(0, mutant.line - 1 - WINDOW)
     high = min(len(lines), mutant.line + WINDOW)
     found = [index for index in range(low, high) if lines[index].strip() == mutant.old]
+    # A line repeated nearby, such as a reset value, is taken at its own number
+    if len(found) > 1 and mutant.line - 1 in found:
+        found = [mutant.line - 1]
     if len(found) != 1:
         raise RuntimeError(f"the old text is found {len(found)} times within {WINDOW} lines of "
                            f"{mutant.path}:{mutant.line}")
