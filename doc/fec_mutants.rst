@@ -545,7 +545,10 @@ by ``make fec-mutants`` until it has that test or proof.
        ``WAITING`` by name, so only the encoding changes.
      - A proof of ``fr_fec_align_ctrl`` with the state recoded. An ``eqy``
        run with a ``recode`` section proved the state partition but not the
-       partitions that decode the state, so no proof file is kept
+       partitions that decode the state. A miter of the two controllers from
+       reset showed no difference in 24 clocks, but its induction failed
+       without an invariant that relates the two encodings, so no proof file
+       is kept
 
 6.1 Waiver
 ----------
