@@ -479,7 +479,9 @@ static void take_counts(fr_system *s) {
     s->totals[TOTAL_HIST + result->symbols]++;
     s->totals[TOTAL_SYMBOLS] += result->symbols;
     s->totals[TOTAL_BITS] += result->bits;
-    for (int k = 0; k < FEC_N; k++) s->totals[TOTAL_LANE_SYMBOLS + k % LANES] += result->error[k] != 0;
+    for (int k = 0; k < FEC_N; k++) {
+      s->totals[TOTAL_LANE_SYMBOLS + k % LANES] += result->error[k] != 0;
+    }
   }
 }
 
@@ -565,8 +567,8 @@ int fr_system_output_word(void *handle, int edge, int start, int marker, int fla
     begin_pair(s, edge, marker);
     s->pair_flags = flags;
     if (flags != s->expected_flags) {
-      note(s, 1, "edge %ld: pair %ld has fec_uncorrectable %d, the model's decoder gives %d", (long)edge,
-           s->pair, flags, s->expected_flags);
+      note(s, 1, "edge %d: pair %ld has fec_uncorrectable %d, the model's decoder gives %d",
+           edge, s->pair, flags, s->expected_flags);
     }
   } else if (!s->in_pair) {
     note(s, 1, "edge %d: output word without fec_start", edge);
@@ -574,8 +576,8 @@ int fr_system_output_word(void *handle, int edge, int start, int marker, int fla
   } else {
     if (marker) note(s, 1, "edge %d: fec_marker without fec_start", edge);
     if (flags != s->pair_flags) {
-      note(s, 1, "edge %d: pair %ld word %d has fec_uncorrectable %d after %d on its first word", edge,
-           s->pair, s->word, flags, s->pair_flags);
+      note(s, 1, "edge %d: pair %ld word %d has fec_uncorrectable %d after %d on its first word",
+           edge, s->pair, s->word, flags, s->pair_flags);
     }
   }
 
@@ -601,7 +603,8 @@ int fr_system_output_word(void *handle, int edge, int start, int marker, int fla
   }
   if (sent_units && !decode_units) {
     note(s, 1, "edge %d: pair %ld word %d differs from the pair sent in %d units from unit %d, as "
-               "the model decodes the pair received", edge, s->pair, s->word, sent_units, first_sent);
+               "the model decodes the pair received",
+         edge, s->pair, s->word, sent_units, first_sent);
   } else if (sent_units) {
     note(s, 1, "edge %d: pair %ld word %d differs from the pair sent in %d units", edge, s->pair,
          s->word, sent_units);

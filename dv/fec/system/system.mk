@@ -32,7 +32,8 @@ FEC_SYSTEM_RX_SRC    := $(filter-out $(wildcard $(FEC_SYSTEM_RX_MODEL)/fr_target
                           $(wildcard $(FEC_SYSTEM_RX_MODEL)/*.c))
 FEC_SYSTEM_FEC_SRC   := $(filter-out %_selftest.c,$(wildcard $(FEC_SYSTEM_FEC_MODEL)/*.c))
 FEC_SYSTEM_GLUE      := dv/fec/system/fec_system_dpi.c
-FEC_SYSTEM_HEADERS   := $(wildcard include/*.h $(FEC_SYSTEM_RX_MODEL)/*.h $(FEC_SYSTEM_FEC_MODEL)/*.h)
+FEC_SYSTEM_HEADERS   := $(wildcard include/*.h $(FEC_SYSTEM_RX_MODEL)/*.h \
+                          $(FEC_SYSTEM_FEC_MODEL)/*.h)
 FEC_SYSTEM_INCLUDES  := -Iinclude -I$(FEC_SYSTEM_RX_MODEL) -I$(FEC_SYSTEM_FEC_MODEL)
 
 FEC_SYSTEM_OBJ := $(patsubst %.c,$(FEC_SYSTEM_BUILD)/rx/%.o,$(notdir $(FEC_SYSTEM_RX_SRC))) \

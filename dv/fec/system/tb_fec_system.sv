@@ -98,21 +98,22 @@ module tb_fec_system;
   // ==========================================================================
   // Settings
   // ==========================================================================
+  // verilog_format: off
   localparam realtime CLOCK_PERIOD = 2.4ns;
   localparam realtime SAMPLE_DELAY = CLOCK_PERIOD / 4;
 
-  localparam int RECEIVERS = fr_fec_pkg::LANES;
-  localparam int PORTS = RECEIVERS + 1;
-  localparam int FEC_PORT = RECEIVERS;
-  localparam int LANE_BITS = fr_fec_pkg::LANE_BITS;
-  localparam int RX_WORDS = LANE_BITS / WORD_BITS;
-  localparam int LANE_CHUNKS = LANE_BITS / 32;
-  localparam int OUTPUT_BITS = fr_fec_pkg::DECODER_BITS;
+  localparam int RECEIVERS     = fr_fec_pkg::LANES;
+  localparam int PORTS         = RECEIVERS + 1;
+  localparam int FEC_PORT      = RECEIVERS;
+  localparam int LANE_BITS     = fr_fec_pkg::LANE_BITS;
+  localparam int RX_WORDS      = LANE_BITS / WORD_BITS;
+  localparam int LANE_CHUNKS   = LANE_BITS / 32;
+  localparam int OUTPUT_BITS   = fr_fec_pkg::DECODER_BITS;
   localparam int OUTPUT_CHUNKS = (OUTPUT_BITS + 31) / 32;
-  localparam int HIST_BINS = fr_fec_pkg::T + 2;
+  localparam int HIST_BINS     = fr_fec_pkg::T + 2;
 
   // The smallest marker period at four lanes, 1,615 clocks at 16 symbols
-  localparam int AM_PERIOD = 19;
+  localparam int AM_PERIOD     = 19;
   localparam int PERIOD_CLOCKS = AM_PERIOD * fr_fec_pkg::LANE_PAIR_BITS / WORD_BITS;
 
   // Skew of a lane in symbols, up to eight lane words, which with the
@@ -120,84 +121,85 @@ module tb_fec_system;
   localparam int SKEW_SYMBOLS_MAX = 8 * LANE_BITS / 2;
 
   // Bring-up and run lengths in clocks
-  localparam int RESET_CLOCKS = 4;
-  localparam int LOCK_LIMIT = 6000;
-  localparam int LOCK_HOLD = 3000;
-  localparam int SETTLE_CLOCKS = 500;
-  localparam int ALIGN_LIMIT = 6 * PERIOD_CLOCKS;
-  localparam int MINIMUM_PAIRS = 2 * AM_PERIOD;
+  localparam int RESET_CLOCKS   = 4;
+  localparam int LOCK_LIMIT     = 6000;
+  localparam int LOCK_HOLD      = 3000;
+  localparam int SETTLE_CLOCKS  = 500;
+  localparam int ALIGN_LIMIT    = 6 * PERIOD_CLOCKS;
+  localparam int MINIMUM_PAIRS  = 2 * AM_PERIOD;
   localparam int SNAPSHOT_DELAY = 8;
-  localparam int RESTART_GUARD = 8;
-  localparam int PAIR_CLOCKS = fr_fec_pkg::LANE_PAIR_BITS / WORD_BITS;
-  localparam int DRAIN_CLOCKS = fr_fec_pkg::DECODE_LATENCY + 2 * fr_fec_pkg::PAIR_WORDS + 16;
-  localparam int WATCHDOG = 60000;
-  localparam int MESSAGE_LIMIT = 40;
+  localparam int RESTART_GUARD  = 8;
+  localparam int PAIR_CLOCKS    = fr_fec_pkg::LANE_PAIR_BITS / WORD_BITS;
+  localparam int DRAIN_CLOCKS   = fr_fec_pkg::DECODE_LATENCY + 2 * fr_fec_pkg::PAIR_WORDS + 16;
+  localparam int WATCHDOG       = 60000;
+  localparam int MESSAGE_LIMIT  = 40;
 
   // Equalizer of the receiver lock tests for the pulse 0.5, 5.0, 2.25, 0.75
-  localparam int TAPS[FFE_TAPS] = '{1, -8, 80, 1, -13, 6, -1, -1};
-  localparam int FFE_SHIFT = 6;
-  localparam int FFE_CURSOR = 2;
-  localparam int DFE_H1 = 58;
-  localparam real PULSE[4] = '{0.5, 5.0, 2.25, 0.75};
-  localparam int PULSE_MAIN = 1;
+  localparam int  TAPS[FFE_TAPS] = '{1, -8, 80, 1, -13, 6, -1, -1};
+  localparam int  FFE_SHIFT      = 6;
+  localparam int  FFE_CURSOR     = 2;
+  localparam int  DFE_H1         = 58;
+  localparam real PULSE[4]       = '{0.5, 5.0, 2.25, 0.75};
+  localparam int  PULSE_MAIN     = 1;
 
   // Receiver registers
-  localparam logic [12:0] RX_CTRL = 13'h008;
-  localparam logic [12:0] RX_STATUS = 13'h00C;
-  localparam logic [12:0] RX_MODE = 13'h010;
-  localparam logic [12:0] RX_ALIGN = 13'h014;
-  localparam logic [12:0] RX_ORDER = 13'h018;
-  localparam logic [12:0] RX_FFE_TAP_LO = 13'h040;
-  localparam logic [12:0] RX_FFE_TAP_HI = 13'h044;
-  localparam logic [12:0] RX_FFE_CTRL = 13'h048;
-  localparam logic [12:0] RX_DFE = 13'h04C;
-  localparam logic [12:0] RX_CDR_MANUAL = 13'h060;
-  localparam logic [12:0] RX_CDR_CTRL = 13'h064;
-  localparam logic [12:0] RX_CNT_CTRL = 13'h080;
-  localparam logic [12:0] RX_CNT_SLIP_FWD = 13'h09C;
-  localparam logic [12:0] RX_CNT_SLIP_BWD = 13'h0A0;
-  localparam logic [31:0] RX_CTRL_DP_RESET = 32'h1;
-  localparam logic [31:0] RX_CTRL_APPLY = 32'h2;
+  localparam logic [12:0] RX_CTRL              = 13'h008;
+  localparam logic [12:0] RX_STATUS            = 13'h00C;
+  localparam logic [12:0] RX_MODE              = 13'h010;
+  localparam logic [12:0] RX_ALIGN             = 13'h014;
+  localparam logic [12:0] RX_ORDER             = 13'h018;
+  localparam logic [12:0] RX_FFE_TAP_LO        = 13'h040;
+  localparam logic [12:0] RX_FFE_TAP_HI        = 13'h044;
+  localparam logic [12:0] RX_FFE_CTRL          = 13'h048;
+  localparam logic [12:0] RX_DFE               = 13'h04C;
+  localparam logic [12:0] RX_CDR_MANUAL        = 13'h060;
+  localparam logic [12:0] RX_CDR_CTRL          = 13'h064;
+  localparam logic [12:0] RX_CNT_CTRL          = 13'h080;
+  localparam logic [12:0] RX_CNT_SLIP_FWD      = 13'h09C;
+  localparam logic [12:0] RX_CNT_SLIP_BWD      = 13'h0A0;
+  localparam logic [31:0] RX_CTRL_DP_RESET     = 32'h1;
+  localparam logic [31:0] RX_CTRL_APPLY        = 32'h2;
   localparam logic [31:0] RX_STATUS_CDR_LOCKED = 32'h4;
-  localparam logic [31:0] RX_MODE_GRAY = 32'h4;
-  localparam logic [31:0] RX_MODE_PRECODE = 32'h8;
-  localparam logic [31:0] RX_CDR_LOOP = 32'h1;
+  localparam logic [31:0] RX_MODE_GRAY         = 32'h4;
+  localparam logic [31:0] RX_MODE_PRECODE      = 32'h8;
+  localparam logic [31:0] RX_CDR_LOOP          = 32'h1;
 
   // FEC registers
-  localparam logic [12:0] FEC_CTRL = 13'h000;
-  localparam logic [12:0] FEC_AM_PERIOD = 13'h004;
-  localparam logic [12:0] FEC_STATUS = 13'h010;
-  localparam logic [12:0] FEC_CNT_CTRL = 13'h014;
-  localparam logic [12:0] FEC_LANE_STATUS = 13'h020;
-  localparam logic [12:0] FEC_CNT_PAIRS = 13'h100;
-  localparam logic [12:0] FEC_CNT_CW_CORRECTED = 13'h104;
+  localparam logic [12:0] FEC_CTRL                 = 13'h000;
+  localparam logic [12:0] FEC_AM_PERIOD            = 13'h004;
+  localparam logic [12:0] FEC_STATUS               = 13'h010;
+  localparam logic [12:0] FEC_CNT_CTRL             = 13'h014;
+  localparam logic [12:0] FEC_LANE_STATUS          = 13'h020;
+  localparam logic [12:0] FEC_CNT_PAIRS            = 13'h100;
+  localparam logic [12:0] FEC_CNT_CW_CORRECTED     = 13'h104;
   localparam logic [12:0] FEC_CNT_CW_UNCORRECTABLE = 13'h108;
-  localparam logic [12:0] FEC_CNT_SYMBOLS = 13'h10C;
-  localparam logic [12:0] FEC_CNT_BITS_LO = 13'h110;
-  localparam logic [12:0] FEC_CNT_BITS_HI = 13'h114;
-  localparam logic [12:0] FEC_CNT_ALIGN_LOSS = 13'h118;
-  localparam logic [12:0] FEC_CNT_SKEW_ERR = 13'h11C;
-  localparam logic [12:0] FEC_CNT_LANE_SYMBOLS = 13'h120;
-  localparam logic [12:0] FEC_CNT_MISMATCH = 13'h140;
-  localparam logic [12:0] FEC_CNT_LOCK_LOSS = 13'h160;
-  localparam logic [12:0] FEC_HIST = 13'h180;
-  localparam logic [31:0] FEC_CTRL_RESTART = 32'h2;
-  localparam logic [31:0] FEC_CTRL_CORRECT = 32'h4;
-  localparam logic [31:0] FEC_CTRL_INDICATE = 32'h8;
-  localparam logic [31:0] FEC_CNT_SNAPSHOT = 32'h1;
-  localparam logic [31:0] FEC_CNT_CLEAR = 32'h2;
-  localparam logic [31:0] FEC_STATUS_ALIGNED = 32'h1;
-  localparam logic [31:0] FEC_STATUS_ALL = 32'h7;
-  localparam int LOCK_LOCKED = 2;
+  localparam logic [12:0] FEC_CNT_SYMBOLS          = 13'h10C;
+  localparam logic [12:0] FEC_CNT_BITS_LO          = 13'h110;
+  localparam logic [12:0] FEC_CNT_BITS_HI          = 13'h114;
+  localparam logic [12:0] FEC_CNT_ALIGN_LOSS       = 13'h118;
+  localparam logic [12:0] FEC_CNT_SKEW_ERR         = 13'h11C;
+  localparam logic [12:0] FEC_CNT_LANE_SYMBOLS     = 13'h120;
+  localparam logic [12:0] FEC_CNT_MISMATCH         = 13'h140;
+  localparam logic [12:0] FEC_CNT_LOCK_LOSS        = 13'h160;
+  localparam logic [12:0] FEC_HIST                 = 13'h180;
+  localparam logic [31:0] FEC_CTRL_RESTART         = 32'h2;
+  localparam logic [31:0] FEC_CTRL_CORRECT         = 32'h4;
+  localparam logic [31:0] FEC_CTRL_INDICATE        = 32'h8;
+  localparam logic [31:0] FEC_CNT_SNAPSHOT         = 32'h1;
+  localparam logic [31:0] FEC_CNT_CLEAR            = 32'h2;
+  localparam logic [31:0] FEC_STATUS_ALIGNED       = 32'h1;
+  localparam logic [31:0] FEC_STATUS_ALL           = 32'h7;
+  localparam int          LOCK_LOCKED              = 2;
 
   // Order of the expected counters in the C side
-  localparam int EXPECT_PAIRS = 0;
-  localparam int EXPECT_CORRECTED = 1;
+  localparam int EXPECT_PAIRS         = 0;
+  localparam int EXPECT_CORRECTED     = 1;
   localparam int EXPECT_UNCORRECTABLE = 2;
-  localparam int EXPECT_SYMBOLS = 3;
-  localparam int EXPECT_BITS = 4;
-  localparam int EXPECT_LANE_SYMBOLS = 5;
-  localparam int EXPECT_HIST = EXPECT_LANE_SYMBOLS + RECEIVERS;
+  localparam int EXPECT_SYMBOLS       = 3;
+  localparam int EXPECT_BITS          = 4;
+  localparam int EXPECT_LANE_SYMBOLS  = 5;
+  localparam int EXPECT_HIST          = EXPECT_LANE_SYMBOLS + RECEIVERS;
+  // verilog_format: on
 
   // ==========================================================================
   // Design
