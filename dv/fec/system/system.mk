@@ -66,8 +66,8 @@ $(FEC_SYSTEM_LIB): $(FEC_SYSTEM_OBJ)
 FEC_SYSTEM_FILES := $(FEC_SYSTEM_BUILD)/files.f
 
 # Four receivers give about 180 MB of C++, nearly half of it in the MLSE's
-# add-compare-select units. Compiled in four groups it took about a tenth
-# less processor time than in the two hundred files written by default.
+# add-compare-select units. Compiled in four groups it took about 7 % less
+# processor time than in the two hundred files written by default.
 FEC_SYSTEM_GROUPS ?= 4
 
 FEC_SYSTEM_VERILATE = $(VERILATOR) --binary --timing --assert -j $(FEC_SYSTEM_JOBS) -Wno-fatal \
@@ -161,7 +161,7 @@ $(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV
 # Steps
 # ----------------------------------------------------------------------------
 # fec-test-system runs every test in the simulator. fec-test-system-verilator
-# builds the bench in Verilator, which takes about nine minutes on two cores,
+# builds the bench in Verilator, which took 13 minutes on two shared cores,
 # and runs every test there.
 .PHONY: fec-test-system fec-test-system-verilator fec-system-summary \
         $(FEC_SYSTEM_SIM_TARGETS) $(FEC_SYSTEM_VERILATOR_TARGETS)
