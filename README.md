@@ -39,7 +39,7 @@ The features below are built and tested in this release.
 | Monitor | PRBS31 checker with self-seeding and reseed on bad words, saturating counters with an atomic snapshot |
 | Registers | APB4 with zero wait states except histogram reads, shadowed datapath settings moved by `CTRL.APPLY` onto one word boundary (adapted fields excepted), datapath reset |
 | Ingress slip stage | A forward slip drops the duplicated sample and valid for one clock when the buffer runs short, a backward slip is counted |
-| Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, an integral held on closed words (`KI_OPEN`) and a vote only after a run of open words (`VOTE_WORDS`), both on by default (on PAM4 only at 128 symbols, `PAM4_ONLY`), lock indicator, manual mode with takeover, slip tracker with the two-UI window |
+| Clock recovery | Mueller-Muller detector on the DFE-compensated samples, second-order loop whose phase register is `pi_code`, rotation vote for pull-in, an integral held on closed words (`KI_OPEN`) and a vote only after a run of open words (`VOTE_WORDS`), both on by default (on PAM4 only at 128 symbols, `PAM4_ONLY`), lock indicator, manual mode with takeover, slip tracker with the two-UI window, and a 23-update hold of the loop across a line-code switch |
 | Adaptation | Sign-sign LMS on the seven non-cursor FFE taps (the first pre-cursor tap frozen while the loop is closed), `h1`, `a`, four level estimates that set the thresholds as midpoints, and the AGC gain, from one decimated sample a word at a rotating slot, 16-bit accumulators with programmable steps, the whole set landing at one edge, live values readable |
 | Eye histogram | 1,024 bins of 32 bits by decision and compensated sample, one sample a word, read-modify-write over three stages with a bypass against every write in flight, four 128 x 64 1R1W register-file macros behind the RAM wrapper, freeze, clear by an address walk, reads with one wait state |
 
@@ -59,16 +59,17 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt` |
-| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator |
-| `elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
+| `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, and on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`) |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
+| `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
-| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, then the FEC decoder's proofs (`fec-formal`) |
 | `mutants` | 30 planted one-line RTL faults, shared among the units by size, on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 | `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
 
-The RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`. The C model and
+The receiver's RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`, and
+the FEC decoder's in `rtl/fr_fec_top_4.f` and `rtl/fr_fec_top_2.f`. The C model and
 the testbench are in `dv/`, the register header for software is
 `include/fr_regs.h`, and the constraints are in `syn/`. The commands and
 versions of the synthesis, simulation, layout and equivalence tools are in
@@ -80,7 +81,7 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 290 runs at 16 symbols, 81 at 128 and 14 in the simulator, all passing but `tb128/tb_cdr_line_code:3`, a known failure (418 runs of `make test` in all) | `make test` |
+| Top-level tests bit-exact against the fixed-point model at every edge, with symbol accounting | 292 runs at 16 symbols, 96 at 128 and 14 in the simulator, all passing | `make test` |
 | Unit testbenches (DFE, slip stage, MLSE against the model's sliding-block Viterbi, adaptation, histogram and counters against references in their testbenches) | 21 runs in Verilator and 6 in the simulator (DFE, slip stage at 16 and 4 symbols, MLSE, adaptation and histogram at 16), all passing | `make test` |
 | Adaptation with the loop closed, every value adapting, 20,000 clocks at +200 ppm | Largest phase error 0.039 UI and RMS 0.011 UI at 128 symbols, 0.023 UI and 0.0065 UI at 16, mean phase moved by less than 0.002 UI (targets 1/16 UI and 1/32 UI) | `make test` (`tb_adapt_loop`) |
 | Adaptation from a mistuned set in the model, PAM4 and NRZ, slicer and MLSE | Every value within tolerance of its least-squares ideal and zero PRBS errors after convergence in all five cases, and in the noise-free case every level's histogram counts inside its own threshold interval | `make test` (`fr_target_adapt`) |
@@ -94,7 +95,7 @@ Each figure below names the make target that measured it.
 | Bring-up with the loop, the vote and every adapted value at their reset values, from a mistuned set and a random phase at +-200 ppm | 16 of 16 runs at 16 symbols lock and converge with no cycle slip after the first lock (largest error after lock 0.0079 to 0.0142 UI, RMS 0.0027 to 0.0037 UI), and the four convergence tests pass at the reset values with no slip at 16 and 128 symbols | `make test` (`tb_adapt_lock_plus`, `tb_adapt_lock_minus`, `tb_adapt_pam4` and the other three) |
 | The same bring-up in the model at 128 symbols, 4 modes, 8 seeds and 3 start phases at 0 ppm, and 4 modes and 8 seeds at +-200 ppm | 0 of 96 starts slip and 0 of 64 runs fail to hold lock | Loop simulation in the model, outside `make` |
 | Clock recovery against a reference written in the testbench from the specification: lock at +-200 ppm in PAM4 and NRZ, the guards at their reset and other values, a closed eye, manual mode and takeover, datapath resets, `FREQ` saturation and the five rules of the vote and the datapath reset | 64 runs at 16 symbols and 1 at 128, all passing, with `pi_code` compared at every edge and every loop register read compared | `make test` (`tb_cdr_spec_*`) |
-| Loop guards across PAM4 and NRZ switches under the running loop, `PAM4_ONLY` set and cleared | 8 of 8 runs at 16 symbols pass, bit-exact against the model, with the guards of every update following the word's own line code. The run at 128 symbols is a known failure (known issues) | `make test` (`tb_cdr_line_code`) |
+| Line-code switches between PAM4 and NRZ under the running loop, twelve switches 150 to 400 clocks apart, `PAM4_ONLY` at its reset value (`tb_cdr_line_code`) and cleared once locked (`tb_cdr_line_code_toggle`) | 16 of 16 runs at 128 symbols pass, bit-exact against the model, with every update of a switch inside its 23-edge hold: lock read at clock 925 to 975, largest error after it 0.024 to 0.029 UI, RMS 0.0078 to 0.0079 UI, no sampler move. 10 of 10 runs at 16 symbols pass (largest error 0.023 to 0.033 UI, RMS 0.0038 to 0.0043 UI) | `make test` (`tb_cdr_line_code`, `tb_cdr_line_code_toggle`) |
 | `FREQ` saturation | Both limits (-2^19 and 2^19-1) reached and held in the RTL, bit-exact against the model | `make test` (`tb_freq_saturation`) |
 | Path-metric spread driven by the derivation of the bound (largest `a`, full-scale samples, one change of `a`) | Largest spread 8,395 against the bound of 12,288. One step can add at most 9,600, and only to a set already that far apart | `make test` (`tb_mlse_spread`) |
 | Loop latency from the code register through the AFE and back | 11 clocks to the newest samples of a word, 12 to the samples held in the alignment buffer | `make test` (`tb_loop_latency`) |
@@ -129,10 +130,10 @@ missed target and every known weakness, one line each.
 | Item | Kind | Reason |
 |---|---|---|
 | No symbol lost across interpolator wraps | Missed requirement | The stated rates and ports conflict. At +200 ppm the line carries 128.0256 symbols a clock against the 128 that the AFE samples and the FEC port takes, so every backward slip loses one symbol (231 in 9,000 clocks in `tb_drift_loss`) and costs a PRBS reseed. No stage can recover the symbol within the stated clock and ports |
-| Line-code switches at 128 symbols | Failing test | `tb_cdr_line_code:3` (in `TB_KNOWN_FAIL`) switches between PAM4 and NRZ twelve times, 150 to 400 clocks apart, under the running loop. With `PAM4_ONLY` set the phase error reaches 0.107 UI, and with it cleared the phase rotates by half a UI after two of the switches (RMS 0.136 UI against the 1/32 UI of the lock target). The design stays bit-exact with the model. At 16 symbols the error reaches 0.067 UI and the test passes on 8 seeds |
 | Symbols during acquisition | Weakness | Before lock the sampling phase rotates past half a UI without a slip, so symbols are skipped or repeated (16 and 10 in `tb_drift_loss` at 128 symbols). At 16 symbols the slower pull-in can also cross the slip window for some channel delays (loop simulation) |
 | Bring-up from a mistuned set at 128 symbols | Weakness | The guards (`KI_OPEN`, `VOTE_WORDS` 8 on PAM4) remove the phase rotation in every start of the tests and of the model sweep, but a wider model sweep of 64 further starts found one PAM4 MLSE start (seed 10, start phase 0.7, 0 ppm) with 2 backward slips, from long passages that vote while the eye is still mistuned. No `VOTE_WORDS` value from 6 to 12 removes it |
-| Vote noise margin | Weakness | In the loop simulation the loop locks up to a slicer SER of about 1e-2 at 128 symbols and 3e-3 at 16, and fails above that. The noise sweep was not repeated with the `KI_OPEN` and `VOTE_WORDS` guards at their reset values |
+| Vote noise margin | Weakness | In the loop simulation of the model (`dv/model/fr_target_noise.c`, run by hand outside `make`), with every loop setting at its reset value, 8 seeds at +-200 ppm, the lock target is met on every seed up to a slicer SER of 1.2e-2 at 128 symbols (1 of 8 at 1.7e-2, none above) and 8.1e-3 at 16 symbols (7 of 8 at 1.3e-2, 5 of 8 at 2.4e-2, 1 of 8 at 3.2e-2) |
+| NRZ acquisition with `PAM4_ONLY` cleared at 128 symbols | Weakness | In the loop simulation 0 of 8 seeds lock in NRZ within 3,000 clocks at +-200 ppm with `PAM4_ONLY` cleared from the start, because NRZ passages last 4 to 6 words against `VOTE_WORDS` of 8. With a lower `VOTE_WORDS` the phase stalls about 0.3 UI off. `tb_cdr_line_code_toggle` therefore locks with the bit set and clears it before the first switch |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Timing margin at 128 symbols | Weakness | Every unit keeps at least 133 ps at its register endpoints in `make synth`, but the synthesis tool's layout estimate leaves 56 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
@@ -153,4 +154,80 @@ missed target and every known weakness, one line each.
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
 | CI time on two cores | Weakness | The two-core clean-clone run took 1 h 32 min, inside the two-hour CI limit with 28 min to spare, not a wide margin. Lint took about 6 min, the builds about 32 min (the 128-symbol top level and MLSE unit testbench 1,331 s and 975 s side by side), the test runs and coverage about 31 min, the proofs 3 min and the mutants 23 min |
-| FEC decoder in integration | Not yet in CI | The FEC decoder (`fr_fec_top`, `doc/fec_interface.rst`) is on main with its units, model, top-level, unit and system testbenches and proofs. `make lint` and `make elab` check it. Its tests, coverage, proofs and mutants are not yet part of `make test`, `coverage`, `formal` and `mutants`, and no figure of it is claimed here |
+
+## FEC decoder
+
+The FEC decoder, `fr_fec_top`, is the second block of this repository. It sits
+behind four receiver lanes, finds the alignment marker of every lane, removes
+the skew between them, restores the lane order and decodes two interleaved
+RS(544,514) codewords over GF(2^10) for every codeword pair. It runs on the
+receiver's clock with its own APB4 port. Its ports, registers, line format and
+rules are specified in `doc/fec_interface.rst`, and its register header is
+`include/fr_fec_regs.h`.
+
+```
+                  +-------------------------------------------------------------------+
+ lane_valid, ---->| LOCK x4: sync search at 256 offsets, confirm, track, slip ---> tags |
+ lane_data        |    |                                                      |        |
+ 4 x 256 bit      |    v                                                      v        |
+                  | DESKEW: 4 FIFOs 128 x 256, alignment controller (marker counts),   |
+                  |         window shift by bit offset, lane reorder                   |
+                  |    |                                                               |
+                  |    v                                                               |
+                  | GEARBOX: 17-unit slices, pair and marker framing, discard          |
+                  |    |  68 units a clock                                             |
+                  |    +--> SYNDROME A, B --> KEY EQUATION A, B (riBM, 2 engines)      |
+                  |    |                          --> CHIEN A, B (root count, Forney)   |
+                  |    v                                      |                        |
+                  | CORRECT: data delay 64 x 1360, XOR, flags <-+ -------------------->|--> fec_valid, fec_data,
+                  | REGS: settings, status, counters, histogram, snapshot              |    fec_start, fec_marker,
+ apb_req/rsp <--->|                                                                    |    fec_uncorrectable
+                  +-------------------------------------------------------------------+
+```
+
+### Features
+
+The features below are built and tested in this release.
+
+| Unit | Function |
+|---|---|
+| Marker lock | One a lane: exact 40-bit sync search at all 256 bit offsets of a word, whole-marker checks with `MARKER.TOLERANCE` over a 375-bit window of two words, `CONFIRM` and `LOSS` counts, slips of 1 to 4 bits found at once, tags with the FIFO address, offset and marker count |
+| Deskew | Four 128 x 256 FIFOs behind the RAM wrapper, the alignment controller with marker counts and `SKEW_WORDS` (96), ends of alignment on unlock, FIFO overflow, a run of uncorrectable pairs or `RESTART`, the window shift by bit offset and the lane reorder by lane number |
+| Gearbox | 256-bit aligned lane words to 17-unit slices, pair and marker-pair framing, the discard of a pair being gathered |
+| Syndrome | 30 syndromes by Horner's rule over 68 symbols a clock, one unit a codeword |
+| Key equation | Reformulated inversionless Berlekamp-Massey, two iterations a clock, two engines taken in turn at four lanes |
+| Chien and Forney | Root count over the 544 positions with the correctable rule of section 6.1 of the specification, and error values from riBM's evaluator with the X^30 factor folded into the Chien constants, 68 positions a clock |
+| Correction | 64 x 1360 data delay, correction under `CTRL.CORRECT`, the uncorrectable flags under `CTRL.INDICATE` on every word of a pair, the discard of a pair being gathered |
+| Registers and statistics | APB4 with zero wait states, settings taken at `RESTART` and reset release, lane status, saturating counters with an atomic snapshot, and a histogram of codewords by the number of symbols corrected |
+
+### Measured results
+
+Each figure below names the make target that measured it.
+
+| Result | Figure | Target |
+|---|---|---|
+| Top-level tests against the C model (transmit side, encoder, independent decoder, alignment, counters), 28 tests at 4 lanes on 8 seeds (4 on 2 seeds), 10 at 2 lanes | All 218 runs and the model's self-test pass | `make test` (`fec-test-top`) |
+| Random errors of 0 to 15 symbols a codeword | Every codeword corrected | `make test` (`fec_random_errors`) |
+| 16 to 40 symbol errors | Every decoded codeword re-encoded and checked against the distance rule, flagged uncorrectable otherwise | `make test` (`fec_many_errors`, and `count_high` of the decoder unit testbench) |
+| Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
+| Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
+| Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
+| Design review case F1 (lambda of degree 1 below a register length of 2) | Uncorrectable, data passed as received | `make test` (`short_locator`, `fec_syndrome_degree`) |
+| Unit testbenches of the marker lock, gearbox, deskew, registers and core | All pass at 4 and 2 lanes, and one run of each in the simulator | `make test` (`fec-test-lock`, `fec-test-gearbox`, `fec-unit-deskew`, `fec-test-regs`, `fec-test-smoke`) |
+| Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
+| Gearbox delivers every unit once and in order | Proved by k-induction (depth 2) at 2 lanes, with a cover task | `make formal` (`fec-formal-gearbox`) |
+| Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
+| Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
+| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 565,006 cells and 38 register-file macros, worst register-endpoint slack 70 ps (`fr_fec_chien`), layout estimate -12 ps | `make fec-synth` (outside CI) |
+
+### Known issues
+
+| Item | Kind | Reason |
+|---|---|---|
+| FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
+| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. On the loaded 8-core machine its top-level runs took 2,258 s of run time, so the share is estimated near or above its 35-minute limit once coverage and mutants join |
+| FEC timing margin | Missed target | `make fec-synth` gives a layout estimate of -12 ps at unit ports (`fr_fec_chien` to its error values, the lock's tag, the key crossing), while every register endpoint keeps 70 ps |
+| Receivers into the decoder | Not built | No test yet runs receivers locked on their channels into the decoder |
+| Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
+| Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
+| FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
