@@ -1,6 +1,6 @@
 .. ============================================================================
 .. implementation.rst
-.. Synthesis results at both build sizes
+.. Synthesis results of the receiver and the FEC decoder
 .. ============================================================================
 
 =====================
@@ -203,3 +203,85 @@ each was fixed in the RTL with no change of latency.
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
 units. The layout estimate of the whole 128-symbol build leaves 56 ps.
+
+5 FEC decoder
+=============
+
+``make fec-synth`` synthesizes the FEC decoder at four lanes
+(``rtl/fr_fec_top_4.f``) for the same cells, corner, clock and constraints as
+the receiver, with the hierarchy of its units kept. The deskew FIFOs and the
+data delay are built from the ``fakeregfile_128x64`` macro. The table below
+gives the figures that it printed. The worst slack of a unit is taken over its
+register endpoints with ideal clocks.
+
+.. list-table:: FEC decoder synthesis at four lanes
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Macros
+     - Worst slack (ps)
+   * - ``fr_fec_regs``
+     - 1
+     - 9,984
+     - 0
+     - 318
+   * - ``fr_fec_lock``
+     - 4
+     - 9,577
+     - 0
+     - 511
+   * - ``fr_fec_deskew``
+     - 1
+     - 23,782
+     - 16
+     - 530
+   * - ``fr_fec_gearbox``
+     - 1
+     - 17,338
+     - 0
+     - 159
+   * - ``fr_fec_syndrome``
+     - 2
+     - 36,973
+     - 0
+     - 237
+   * - ``fr_fec_kes``
+     - 2
+     - 82,321
+     - 0
+     - 302
+   * - ``fr_fec_chien``
+     - 2
+     - 121,160
+     - 0
+     - 129
+   * - ``fr_fec_correct``
+     - 1
+     - 12,392
+     - 22
+     - 886
+   * - Total
+     -
+     - 582,728
+     - 38
+     - 129
+
+The layout estimate of the whole design leaves 52 ps, on the Chien unit's
+evaluation of omega. The script also takes the worst path of every section of
+the estimate, and that figure is -13 ps. The paths below 50 ps there run from
+a register to a port of a repeated unit (the Chien unit's decision and error
+values, the lock's tag, the key from the key equation to the Chien unit),
+timed against the synthesis tool's own budget at that port, while the whole
+paths through those ports keep more than 1,100 ps.
+
+The following changes were made in the RTL for timing. The Chien unit takes
+a^255 and a^511 of its inverse in stages of their own, taken out of the
+error-value delay, and its scan registers load the key as it arrives, with the
+load factor moved into the per-unit constants. The key equation engine keeps
+a copy of ``delta_0``, ``gamma``, ``delta_1`` and ``theta_0`` for every eight
+cells (kept apart from synthesis by an attribute) to cut their fan-out, takes
+its first iteration with the load and its last in the result, and iterates
+while idle so that no hold select sits in the loop. The syndrome unit loads
+its word sum every clock.

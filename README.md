@@ -60,7 +60,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, and on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`) |
-| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 and 128 symbols in Verilator, and a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
 | `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
 | `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, then the FEC decoder's proofs (`fec-formal`) |
@@ -118,7 +118,7 @@ Each figure below names the make target that measured it.
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 191,484 cells (4 macros), 27,998 um2 of cells in a 53,741 um2 core (52.1%), every net routed, 0 router DRC violations, worst setup slack 738.7 ps at WC and 1,114.8 ps at BC, worst hold slack 50.3 ps at WC and 21.2 ps at BC, 7.3 min on four cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, the synthesized netlist in about 4.5 min and the routed one in 3.1 min on four threads | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
-| CI run of `make lint test elab coverage formal mutants` on a clean clone | Passed in 28 min 28 s on this 8-core machine with nothing else running, with 175 min of processor time (user and system) and at most 11.8 GB of memory in use, and in 1 h 32 min 11 s on two of its cores (`taskset -c 0,1`, so 2 jobs, with the layout and synthesis running on the other cores), with 179 min of processor time | `.ci/run` |
+| The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs), before the 16 line-code runs at 128 symbols were added | Passed in 57 min 20 s with 109 min of processor time, while other jobs ran on the machine (load average 7 to 13): lint 2 min 42 s, test 47 min 52 s (builds 14 min, runs 34 min), elaboration and coverage 10 s, proofs 2 min 13 s, mutants 4 min 25 s | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -153,7 +153,7 @@ missed target and every known weakness, one line each.
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
-| CI time on two cores | Weakness | The two-core clean-clone run took 1 h 32 min, inside the two-hour CI limit with 28 min to spare, not a wide margin. Lint took about 6 min, the builds about 32 min (the 128-symbol top level and MLSE unit testbench 1,331 s and 975 s side by side), the test runs and coverage about 31 min, the proofs 3 min and the mutants 23 min |
+| CI time on two cores | Missed target | The receiver's share of a two-core run is to be at most 60 minutes. The best of two attempts took 57 min 20 s before the 16 line-code runs at 128 symbols joined, and those add about 5 min 20 s (40 s each in the simulator, two at a time), so the share is about 63 minutes. The remaining large items are the 15 s floor of a 128-symbol run in the simulator and the 684 s build of the 128-symbol MLSE unit testbench |
 
 ## FEC decoder
 
@@ -212,22 +212,23 @@ Each figure below names the make target that measured it.
 | Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
 | Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
 | Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
+| Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | 3 of 3 runs pass: every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run | `make test` (`fec-test-system`) |
 | Design review case F1 (lambda of degree 1 below a register length of 2) | Uncorrectable, data passed as received | `make test` (`short_locator`, `fec_syndrome_degree`) |
 | Unit testbenches of the marker lock, gearbox, deskew, registers and core | All pass at 4 and 2 lanes, and one run of each in the simulator | `make test` (`fec-test-lock`, `fec-test-gearbox`, `fec-unit-deskew`, `fec-test-regs`, `fec-test-smoke`) |
 | Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
 | Gearbox delivers every unit once and in order | Proved by k-induction (depth 2) at 2 lanes, with a cover task | `make formal` (`fec-formal-gearbox`) |
 | Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
 | Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
-| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 565,006 cells and 38 register-file macros, worst register-endpoint slack 70 ps (`fr_fec_chien`), layout estimate -12 ps | `make fec-synth` (outside CI) |
+| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 582,728 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 
 ### Known issues
 
 | Item | Kind | Reason |
 |---|---|---|
 | FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
-| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. On the loaded 8-core machine its top-level runs took 2,258 s of run time, so the share is estimated near or above its 35-minute limit once coverage and mutants join |
-| FEC timing margin | Missed target | `make fec-synth` gives a layout estimate of -12 ps at unit ports (`fr_fec_chien` to its error values, the lock's tag, the key crossing), while every register endpoint keeps 70 ps |
-| Receivers into the decoder | Not built | No test yet runs receivers locked on their channels into the decoder |
+| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. In the last clean-clone run on six cores of this machine its top-level runs took 1,027 s of run time and every FEC step passed, so the share is estimated near its 35-minute limit once coverage and mutants join |
+| Eight-core CI time | Not measured | The whole CI on eight cores, with the FEC decoder and the simulator runs of the receiver, was not timed with the machine otherwise idle |
+| FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
 | FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
