@@ -86,16 +86,18 @@ $(FEC_SYSTEM_FILES): $(FEC_SYSTEM_RX) $(FEC_SYSTEM_FEC)
 # Runs
 # ----------------------------------------------------------------------------
 # Each run is recorded with its result and seconds. A run passes when the
-# bench exits 0 and its log holds the line of a passed test. fec_system takes
+# bench exits 0, its log holds the line of a passed test and, in the
+# simulator, no line of a failed assertion or error. fec_system takes
 # the marker period at a RESTART before any lane word, and fec_system_late
 # only at the RESTART after the receivers have locked.
 FEC_SYSTEM_TESTS ?= fec_system:1 fec_system:2 fec_system_late:1
 
 FEC_SYSTEM_RECORD = record() { \
-                      label=$$1; line=$$2; shift 2; \
+                      label=$$1; line=$$2; failure=$$3; shift 3; \
                       log=$(FEC_SYSTEM_BUILD)/$$(echo $$label | tr '/:' '__').log; \
                       start=$$(date +%s); \
-                      if "$$@" > $$log 2>&1 && grep -q "^$$line" $$log; then \
+                      if "$$@" > $$log 2>&1 && grep -q "^$$line" $$log && \
+                         { [ -z "$$failure" ] || ! grep -Eq "$$failure" $$log; }; then \
                         result=pass; \
                       else \
                         result=fail; \
@@ -125,7 +127,7 @@ define FEC_SYSTEM_SIM_RUN
 fec-system-sim/$(subst :,.,$(1)): TB_TOP := tb_fec_system
 fec-system-sim/$(subst :,.,$(1)): TOP := fr_top
 fec-system-sim/$(subst :,.,$(1)): $(FEC_SYSTEM_FILES)
-	@$$(FEC_SYSTEM_RECORD); record system/sim/$(1) $(call fec_system_pass,$(1)) \
+	@$$(FEC_SYSTEM_RECORD); record system/sim/$(1) $(call fec_system_pass,$(1)) '$$(SIM_FAILURE)' \
 	  $$(call SIM,$(FEC_SYSTEM_FILES) $(FEC_SYSTEM_LIST),$(FEC_SYSTEM_MACROS) $(FEC_SYSTEM_C),$\
 	  $(FEC_SYSTEM_C_DIRS),$(call fec_system_seed,$(1)),$(call fec_system_args,$(1)))
 endef
@@ -133,7 +135,7 @@ endef
 # $(call FEC_SYSTEM_VERILATOR_RUN,TEST:SEED)
 define FEC_SYSTEM_VERILATOR_RUN
 fec-system-verilator/$(subst :,.,$(1)): $(FEC_SYSTEM_BUILD)/built
-	@$$(FEC_SYSTEM_RECORD); record system/verilator/$(1) $(call fec_system_pass,$(1)) \
+	@$$(FEC_SYSTEM_RECORD); record system/verilator/$(1) $(call fec_system_pass,$(1)) '' \
 	  $(FEC_SYSTEM_BIN) $(call fec_system_args,$(1)) \
 	  +verilator+seed+$(call fec_system_seed,$(1)) +verilator+rand+reset+2
 endef
