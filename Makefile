@@ -341,6 +341,7 @@ endef
 # The simulator runs wait for the model too. Otherwise make queues them while
 # the model compiles and starts every one of them ahead of the builds.
 $(TEST_DIR)/model.built: $(MODEL_LIB) $(MODEL_SO) $(MLSE_DPI_OBJ)
+	@mkdir -p $(@D)
 	@touch $@
 
 # Every build waits for the model, which four of them link, so that the
