@@ -11,6 +11,7 @@
 #include <string.h>
 
 #include "fr_core.h"
+#include "fr_fec_block.h"
 #include "fr_fec_core.h"
 #include "fr_fec_model.h"
 
@@ -32,8 +33,8 @@
 #define LOST_BITS       48
 #define PLACE_TRIES     64
 
-#define MESSAGES        256
-#define MESSAGE_SIZE    400
+#define NOTES           256
+#define NOTE_SIZE       400
 
 /* Expected counters, in the order of fr_system_expected */
 enum {
@@ -57,6 +58,12 @@ typedef struct {
 } bit_string;
 
 typedef struct {
+  long *bit;
+  long count;
+  long next;
+} skip_list;
+
+typedef struct {
   /* FEC model, run in reset so that only its transmit side works */
   void *fec;
   int am_period;
@@ -73,6 +80,16 @@ typedef struct {
   int level[LANES];
   long fed[LANES];
   int64_t fed_until[LANES];
+
+  /* Symbols that the AFE never sampled, as line bit positions */
+  int64_t symbol_base[LANES];
+  int based[LANES];
+  int64_t last_symbol[LANES];
+  int sampled[LANES];
+  int64_t backward_seen[LANES];
+  skip_list skips[LANES];
+  long skip_mismatches[LANES];
+  long skipped_tracked[LANES];
 
   /* Receive side: packed lane words, their edges and their place */
   bit_string received[LANES];
@@ -104,6 +121,8 @@ typedef struct {
   gf_t sent_pair[2][FEC_N];
   gf_t decoded_pair[2][FEC_N];
   fec_decode_t result[2];
+  int distance[2];
+  int restore[2];
   int counting;
   long restart_edge;
   long restart_window;
@@ -112,10 +131,13 @@ typedef struct {
   long pairs_failed;
   long pairs_unknown;
   long pairs_corrected;
+  long codewords_within;
+  long codewords_beyond;
+  long codewords_miscorrected;
   long totals[TOTALS];
   long marked[TOTALS];
 
-  char message[MESSAGES][MESSAGE_SIZE];
+  char message[NOTES][NOTE_SIZE];
   int message_head;
   int message_count;
   long failures;
@@ -132,10 +154,10 @@ static void note(fr_system *s, int failure, const char *format, ...) {
   char *text;
 
   if (failure) s->failures++;
-  if (s->message_count == MESSAGES) return;
-  text = s->message[(s->message_head + s->message_count) % MESSAGES];
+  if (s->message_count == NOTES) return;
+  text = s->message[(s->message_head + s->message_count) % NOTES];
   va_start(args, format);
-  vsnprintf(text, MESSAGE_SIZE, format, args);
+  vsnprintf(text, NOTE_SIZE, format, args);
   va_end(args);
   s->message_count++;
 }
@@ -201,6 +223,13 @@ int fr_system_set(void *handle, const char *key, int index, int value) {
   if (!strcmp(key, "perm") && lane) s->perm[index] = value;
   if (!strcmp(key, "skew_bits") && lane) s->skew_bits[index] = value;
   return 0;
+}
+
+/* Items of the FEC model's scenario, such as symbol errors on one pair */
+int fr_system_add(void *handle, const char *kind, int a, int b, int c, int d) {
+  fr_system *s = (fr_system *)handle;
+
+  return fec_model_add(s->fec, kind, a, b, c, d);
 }
 
 /* Channel p of a receiver model transmits physical lane p, mapped as the
@@ -273,6 +302,10 @@ int fr_system_feed(void *handle, int lane) {
   reach = ((double)(channel->word + 1) * channel->symbols + 2.0 + fabs(channel->delay) +
            fabs(channel->phase_step)) * rate + fabs(channel->sj_amp);
   needed = (int64_t)ceil(reach) + channel->pulse_main + 16;
+  if (!s->based[lane]) {
+    s->symbol_base[lane] = channel->next_symbol;
+    s->based[lane] = 1;
+  }
 
   while (channel->next_symbol < needed) {
     long bit = 2 * s->fed[lane];
@@ -294,6 +327,48 @@ int fr_system_feed(void *handle, int lane) {
   }
   s->fed_until[lane] = channel->next_symbol;
   return fresh;
+}
+
+/* Symbols of the word that the AFE has just sampled, slot by slot in time.
+ * A backward slip moves the instant on by one UI, so the channel symbol in
+ * between is never sampled and the receiver can never deliver it. Every such
+ * symbol is listed, and every step must skip exactly as many symbols as it
+ * made backward slips. */
+static void skip_push(skip_list *list, long bit) {
+  if (list->count % 1024 == 0) {
+    list->bit = (long *)realloc(list->bit, (list->count + 1024) * sizeof *list->bit);
+    if (!list->bit) abort();
+  }
+  list->bit[list->count++] = bit;
+}
+
+void fr_system_sampled(void *handle, int lane) {
+  fr_system *s = (fr_system *)handle;
+  fr_channel *channel;
+  int64_t backward;
+  long skipped = 0;
+
+  if (lane < 0 || lane >= LANES || !s->based[lane]) return;
+  channel = &s->receiver[lane]->channel;
+  backward = channel->backward_slips - s->backward_seen[lane];
+  s->backward_seen[lane] = channel->backward_slips;
+
+  for (int slot = 0; slot < channel->symbols; slot++) {
+    int64_t symbol = channel->slot_symbol[slot];
+    if (s->sampled[lane]) {
+      for (int64_t missed = s->last_symbol[lane] + 1; missed < symbol; missed++) {
+        skip_push(&s->skips[lane], 2 * (long)(missed - s->symbol_base[lane]));
+        skipped++;
+      }
+    }
+    s->last_symbol[lane] = symbol;
+    s->sampled[lane] = 1;
+  }
+  if (s->tracking[lane] && skipped != backward) {
+    s->skip_mismatches[lane]++;
+    note(s, 1, "lane %d: AFE word %lld skipped %ld symbols with %lld backward slips", lane,
+         (long long)channel->word - 1, skipped, (long long)backward);
+  }
 }
 
 /* ----------------------------------------------------------------------------
@@ -329,6 +404,8 @@ static void place(fr_system *s, int p, long r) {
   }
   s->tries[p]++;
   if (matches == 1) {
+    skip_list *skips = &s->skips[p];
+    while (skips->next < skips->count && skips->bit[skips->next] < found) skips->next++;
     s->placed[p] = 1;
     s->offset[p] = found - r;
     s->places[p]++;
@@ -340,19 +417,33 @@ static void place(fr_system *s, int p, long r) {
   }
 }
 
+/* The received stream is the sent stream without the symbols that the AFE
+ * never sampled, so the offset grows by one symbol at each of them */
 static void compare_word(fr_system *s, int p, long r) {
+  skip_list *skips = &s->skips[p];
   long x = r + s->offset[p];
   int bits = 0;
   int symbols = 0;
 
-  if (x < 0 || x + LANE_WORD_BITS > s->sent[p].bits) {
-    note(s, 1, "lane %d: received bit %ld lies outside the sent stream", p, r);
-    s->placed[p] = 0;
-    return;
-  }
   for (int i = 0; i < LANE_WORD_BITS; i += 2) {
-    uint64_t got = string_bits(&s->received[p], r + i, 2);
-    uint64_t want = string_bits(&s->sent[p], x + i, 2);
+    uint64_t got;
+    uint64_t want;
+
+    while (skips->next < skips->count && skips->bit[skips->next] <= x + i) {
+      if (skips->bit[skips->next] == x + i) {
+        s->offset[p] += 2;
+        s->skipped_tracked[p]++;
+        x += 2;
+      }
+      skips->next++;
+    }
+    if (x < 0 || x + i + 2 > s->sent[p].bits) {
+      note(s, 1, "lane %d: received bit %ld lies outside the sent stream", p, r + i);
+      s->placed[p] = 0;
+      return;
+    }
+    got = string_bits(&s->received[p], r + i, 2);
+    want = string_bits(&s->sent[p], x + i, 2);
     bits += __builtin_popcountll(got ^ want);
     symbols += got != want;
   }
@@ -411,7 +502,7 @@ static int gather_pair(const fr_system *s, long n, int received, gf_t pair[2][FE
     const bit_string *string = received ? &s->received[p] : &s->sent[p];
     long base = s->skew_bits[p] + n * LANE_PAIR_BITS - (received ? s->offset[p] : 0);
 
-    if (received && !s->placed[p]) return 0;
+    if (received && (!s->placed[p] || s->skipped_tracked[p])) return 0;
     if (base < 0 || base + LANE_PAIR_BITS > string->bits) return 0;
     for (int u = 0; u < LANE_UNITS; u++) {
       uint64_t unit = string_bits(string, base + (long)u * FEC_UNIT_BITS, FEC_UNIT_BITS);
@@ -430,14 +521,32 @@ static int output_unit(const fr_system *s, int u, int codeword) {
   return (int)((pair >> (bit % 32)) & 0x3FF);
 }
 
-/* Units of decoder word 0 of pair n that differ from the output word */
+/* Pair n as the FEC model encoded it, before any injected error */
+static const fec_tx_pair_t *encoded_pair(const fr_system *s, long n) {
+  return tx_pair((fec_model_t *)s->fec, n);
+}
+
+/* Units of decoder word 0 of pair n that differ from the output word. A
+ * symbol may leave as encoded, when its codeword was corrected, or as sent
+ * or received, when it was not. */
 static int word0_distance(const fr_system *s, long n) {
-  gf_t pair[2][FEC_N];
+  gf_t line[2][FEC_N];
+  gf_t received[2][FEC_N];
+  const fec_tx_pair_t *encoded;
+  int known;
   int distance = 0;
 
-  if (!gather_pair(s, n, 0, pair)) return UNITS;
+  if (!gather_pair(s, n, 0, line)) return UNITS;
+  known = gather_pair(s, n, 1, received);
+  encoded = encoded_pair(s, n);
   for (int u = 0; u < UNITS; u++) {
-    distance += output_unit(s, u, 0) != pair[0][u] || output_unit(s, u, 1) != pair[1][u];
+    for (int c = 0; c < 2; c++) {
+      gf_t seen = (gf_t)output_unit(s, u, c);
+      if (seen != encoded->sent[c][u] && seen != line[c][u] && !(known && seen == received[c][u])) {
+        distance++;
+        break;
+      }
+    }
   }
   return distance;
 }
@@ -488,6 +597,7 @@ static void take_counts(fr_system *s) {
 /* The first word of a pair: which pair was sent, what the decoder must make
  * of it as received, and its flags */
 static void begin_pair(fr_system *s, long edge, int marker) {
+  gf_t line[2][FEC_N];
   gf_t received[2][FEC_N];
   char why[200];
 
@@ -517,21 +627,35 @@ static void begin_pair(fr_system *s, long edge, int marker) {
   if (s->first_pair < 0 && !s->realign) s->first_pair = s->pair;
   s->next_pair = s->pair >= 0 ? s->pair + 1 : -1;
 
-  if (s->pair < 0 || !gather_pair(s, s->pair, 0, s->sent_pair)) {
+  /* The lane streams carry the model's pair with its injected errors, and
+   * the pair as encoded is what correction must restore */
+  if (s->pair < 0 || !gather_pair(s, s->pair, 0, line)) {
     note(s, 1, "edge %ld: pair %ld was never sent", edge, s->pair);
+    memset(line, 0, sizeof line);
     memset(s->sent_pair, 0, sizeof s->sent_pair);
+  } else {
+    const fec_tx_pair_t *encoded = encoded_pair(s, s->pair);
+    memcpy(s->sent_pair, encoded->sent, sizeof s->sent_pair);
+    for (int c = 0; c < 2; c++) {
+      if (memcmp(line[c], encoded->received[c], sizeof line[c])) {
+        note(s, 1, "pair %ld: codeword %c on the lanes differs from the model's, so the lane "
+                   "streams were read wrongly", s->pair, "AB"[c]);
+      }
+    }
   }
   for (int c = 0; c < 2; c++) {
     if (!rs_is_codeword(s->sent_pair[c])) {
-      note(s, 1, "pair %ld: sent codeword %c is no codeword, so the lane streams were read wrongly",
-           s->pair, "AB"[c]);
+      note(s, 1, "pair %ld: encoded codeword %c is no codeword", s->pair, "AB"[c]);
     }
   }
 
   s->received_known = s->pair >= 0 && gather_pair(s, s->pair, 1, received);
   s->expected_flags = 0;
   for (int c = 0; c < 2; c++) {
+    s->restore[c] = 1;
     if (s->received_known) {
+      s->distance[c] = rs_distance(received[c], s->sent_pair[c]);
+      s->restore[c] = s->distance[c] <= FEC_T;
       rs_decode(received[c], &s->result[c]);
       if (rs_check(received[c], &s->result[c], s->sent_pair[c], why, sizeof why)) {
         note(s, 1, "pair %ld codeword %c: the model's decoder fails its own check: %s", s->pair,
@@ -589,7 +713,7 @@ int fr_system_output_word(void *handle, int edge, int start, int marker, int fla
       if (first_decode < 0) first_decode = k;
       decode_units++;
     }
-    if (a != s->sent_pair[0][k] || b != s->sent_pair[1][k]) {
+    if ((s->restore[0] && a != s->sent_pair[0][k]) || (s->restore[1] && b != s->sent_pair[1][k])) {
       if (first_sent < 0) first_sent = k;
       sent_units++;
     }
@@ -619,6 +743,14 @@ int fr_system_output_word(void *handle, int edge, int start, int marker, int fla
     if (s->pair_decode_units || s->pair_sent_units || s->failures != before) s->pairs_failed++;
     if (s->received_known && (s->result[0].symbols || s->result[1].symbols)) s->pairs_corrected++;
     if (s->counting) take_counts(s);
+    for (int c = 0; c < 2 && s->counting && s->received_known; c++) {
+      if (s->restore[c]) {
+        s->codewords_within++;
+      } else {
+        s->codewords_beyond++;
+        s->codewords_miscorrected += s->result[c].correctable;
+      }
+    }
   }
   return (int)(s->failures - before);
 }
@@ -633,6 +765,9 @@ void fr_system_clear(void *handle) {
   s->pairs_checked = 0;
   s->pairs_failed = 0;
   s->pairs_corrected = 0;
+  s->codewords_within = 0;
+  s->codewords_beyond = 0;
+  s->codewords_miscorrected = 0;
 }
 
 /* A RESTART lands at this edge. Pairs may leave the decoder for the given
@@ -695,6 +830,12 @@ long long fr_system_get(void *handle, const char *key, int index) {
   if (!strcmp(key, "pairs_failed")) return s->pairs_failed;
   if (!strcmp(key, "pairs_unknown")) return s->pairs_unknown;
   if (!strcmp(key, "pairs_corrected")) return s->pairs_corrected;
+  if (!strcmp(key, "codewords_within")) return s->codewords_within;
+  if (!strcmp(key, "codewords_beyond")) return s->codewords_beyond;
+  if (!strcmp(key, "codewords_miscorrected")) return s->codewords_miscorrected;
+  if (!strcmp(key, "skipped_tracked")) return s->skipped_tracked[lane];
+  if (!strcmp(key, "skip_mismatches")) return s->skip_mismatches[lane];
+  if (!strcmp(key, "backward_slips")) return s->receiver[lane]->channel.backward_slips;
   if (!strcmp(key, "first_pair")) return s->first_pair;
   if (!strcmp(key, "in_pair")) return s->in_pair;
   if (!strcmp(key, "skew")) return expected_skew(s, lane);
@@ -712,12 +853,12 @@ long long fr_system_get(void *handle, const char *key, int index) {
 }
 
 const char *fr_system_message(void *handle) {
-  static char text[MESSAGE_SIZE];
+  static char text[NOTE_SIZE];
   fr_system *s = (fr_system *)handle;
 
   if (!s->message_count) return "";
-  memcpy(text, s->message[s->message_head], MESSAGE_SIZE);
-  s->message_head = (s->message_head + 1) % MESSAGES;
+  memcpy(text, s->message[s->message_head], NOTE_SIZE);
+  s->message_head = (s->message_head + 1) % NOTES;
   s->message_count--;
   return text;
 }

@@ -89,8 +89,12 @@ $(FEC_SYSTEM_FILES): $(FEC_SYSTEM_RX) $(FEC_SYSTEM_FEC)
 # bench exits 0, its log holds the line of a passed test and, in the
 # simulator, no line of a failed assertion or error. fec_system takes
 # the marker period at a RESTART before any lane word, and fec_system_late
-# only at the RESTART after the receivers have locked.
-FEC_SYSTEM_TESTS ?= fec_system:1 fec_system:2 fec_system_late:1
+# only at the RESTART after the receivers have locked. fec_system_errors
+# injects symbol errors on both sides of the correction limit and puts one
+# lane near the top of the skew window. fec_system_fast runs one lane at
+# +200 ppm, where every backward slip loses a symbol.
+FEC_SYSTEM_TESTS ?= fec_system:1 fec_system:2 fec_system_late:1 fec_system_errors:3 \
+                    fec_system_fast:4
 
 FEC_SYSTEM_RECORD = record() { \
                       label=$$1; line=$$2; failure=$$3; shift 3; \
@@ -140,11 +144,28 @@ fec-system-verilator/$(subst :,.,$(1)): $(FEC_SYSTEM_BUILD)/built
 	  +verilator+seed+$(call fec_system_seed,$(1)) +verilator+rand+reset+2
 endef
 
+# $(call FEC_SYSTEM_UNKNOWN_RUN,TEST:SEED)
+# Every register of the receivers and the decoder starts unknown. The MLSE
+# line assertion a_shift fails at the first fill after the datapath release,
+# so this run stays out of fec-test-system.
+define FEC_SYSTEM_UNKNOWN_RUN
+fec-system-unknown/$(subst :,.,$(1)): $(FEC_SYSTEM_FILES)
+	@$$(FEC_SYSTEM_RECORD); record system/unknown/$(1) $(call fec_system_pass,$(1)) '$$(SIM_FAILURE)' \
+	  $$(call SIM_UNIT,tb_fec_system,$(FEC_SYSTEM_FILES) $(FEC_SYSTEM_LIST),$\
+	  $(FEC_SYSTEM_MACROS) $(FEC_SYSTEM_C),$(FEC_SYSTEM_C_DIRS),,$(call fec_system_seed,$(1)),$\
+	  $(call fec_system_args,$(1)))
+endef
+
+FEC_SYSTEM_UNKNOWN_TESTS ?= fec_system:1
+
 $(foreach word,$(FEC_SYSTEM_TESTS),$(eval $(call FEC_SYSTEM_SIM_RUN,$(word))))
+$(foreach word,$(FEC_SYSTEM_UNKNOWN_TESTS),$(eval $(call FEC_SYSTEM_UNKNOWN_RUN,$(word))))
 $(foreach word,$(FEC_SYSTEM_TESTS),$(eval $(call FEC_SYSTEM_VERILATOR_RUN,$(word))))
 
 FEC_SYSTEM_SIM_LABELS       := $(addprefix system/sim/,$(FEC_SYSTEM_TESTS))
 FEC_SYSTEM_SIM_TARGETS      := $(addprefix fec-system-sim/,$(subst :,.,$(FEC_SYSTEM_TESTS)))
+FEC_SYSTEM_UNKNOWN_LABELS   := $(addprefix system/unknown/,$(FEC_SYSTEM_UNKNOWN_TESTS))
+FEC_SYSTEM_UNKNOWN_TARGETS  := $(addprefix fec-system-unknown/,$(subst :,.,$(FEC_SYSTEM_UNKNOWN_TESTS)))
 FEC_SYSTEM_VERILATOR_LABELS := $(addprefix system/verilator/,$(FEC_SYSTEM_TESTS))
 FEC_SYSTEM_VERILATOR_TARGETS := $(addprefix fec-system-verilator/,$(subst :,.,$(FEC_SYSTEM_TESTS)))
 
@@ -164,9 +185,10 @@ $(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV
 # ----------------------------------------------------------------------------
 # fec-test-system runs every test in the simulator. fec-test-system-verilator
 # builds the bench in Verilator, which took 13 minutes on two shared cores,
-# and runs every test there.
-.PHONY: fec-test-system fec-test-system-verilator fec-system-summary \
-        $(FEC_SYSTEM_SIM_TARGETS) $(FEC_SYSTEM_VERILATOR_TARGETS)
+# and runs every test there. fec-test-system-unknown runs the simulator from
+# an unknown start, which is not part of the suite.
+.PHONY: fec-test-system fec-test-system-verilator fec-test-system-unknown fec-system-summary \
+        $(FEC_SYSTEM_SIM_TARGETS) $(FEC_SYSTEM_VERILATOR_TARGETS) $(FEC_SYSTEM_UNKNOWN_TARGETS)
 
 # $(call FEC_SYSTEM_STEP,NAME,TARGETS,LABELS)
 FEC_SYSTEM_STEP = mkdir -p $(FEC_SYSTEM_BUILD); : > $(FEC_SYSTEM_RESULTS); \
@@ -178,6 +200,10 @@ FEC_SYSTEM_STEP = mkdir -p $(FEC_SYSTEM_BUILD); : > $(FEC_SYSTEM_RESULTS); \
 
 fec-test-system:
 	@$(call FEC_SYSTEM_STEP,fec-test-system,$(FEC_SYSTEM_SIM_TARGETS),$(FEC_SYSTEM_SIM_LABELS))
+
+fec-test-system-unknown:
+	@$(call FEC_SYSTEM_STEP,fec-test-system-unknown,$(FEC_SYSTEM_UNKNOWN_TARGETS),$\
+	  $(FEC_SYSTEM_UNKNOWN_LABELS))
 
 fec-test-system-verilator:
 	@rm -f $(FEC_SYSTEM_BUILD)/built

@@ -42,6 +42,14 @@ module tb_fec_system;
     input int     index,
     input int     value
   );
+  import "DPI-C" function int fr_system_add(
+    input chandle system,
+    input string  kind,
+    input int     a,
+    input int     b,
+    input int     c,
+    input int     d
+  );
   import "DPI-C" function int fr_system_attach(
     input chandle system,
     input int     lane,
@@ -51,6 +59,10 @@ module tb_fec_system;
   );
   import "DPI-C" function int fr_system_start(input chandle system);
   import "DPI-C" function int fr_system_feed(
+    input chandle system,
+    input int     lane
+  );
+  import "DPI-C" function void fr_system_sampled(
     input chandle system,
     input int     lane
   );
@@ -119,6 +131,30 @@ module tb_fec_system;
   // Skew of a lane in symbols, up to eight lane words, which with the
   // gathering of lane words stays inside the 96 clocks that alignment takes
   localparam int SKEW_SYMBOLS_MAX = 8 * LANE_BITS / 2;
+
+  // Near the top of the skew window, 10.5 lane words and up to 32 symbols
+  // more on one lane, while the others stay within 32 symbols. The skew seen
+  // is 80 or 88 clocks, as the lane word boundaries fall, plus the difference
+  // between the lanes' gathering phases, which forward slips move by a clock
+  // or two.
+  localparam int TOP_SKEW_SYMBOLS = 1344;
+  localparam int TOP_SKEW_SPREAD  = 32;
+
+  // Injected errors, the model's random errors of 0 to 15 symbols in every
+  // codeword and 16 to 23 more on every eleventh pair, spaced so that no run
+  // of uncorrectable pairs can end the alignment
+  localparam int ERRORS_MAX       = fr_fec_pkg::T;
+  localparam int HEAVY_FIRST      = 30;
+  localparam int HEAVY_SPACING    = 11;
+  localparam int HEAVY_PAIRS      = 40;
+  localparam int HEAVY_ERRORS     = fr_fec_pkg::T + 1;
+
+  // A fast transmitter on one lane at the largest offset of the receiver
+  // specification. Each backward slip, about one every 312 clocks, loses a
+  // symbol, so the lane's marker lock can never confirm and the block must
+  // stay unaligned and present nothing.
+  localparam int FAST_PPM         = 200;
+  localparam int UNALIGNED_CHECK  = 4 * PERIOD_CLOCKS;
 
   // Bring-up and run lengths in clocks
   localparam int RESET_CLOCKS   = 4;
@@ -276,6 +312,13 @@ module tb_fec_system;
   int                              skew_symbols   [RECEIVERS];
   int                              logical        [RECEIVERS];
   int                              ppm;
+  int                              lane_ppm       [RECEIVERS];
+  bit                              inject;
+  bit                              fast;
+  int                              fast_lane;
+  int                              output_words;
+  int                              landing_edge;
+  int                              backward_history[RECEIVERS] [$];
 
   // Progress
   int                              takeover_edge  [RECEIVERS];
@@ -378,8 +421,11 @@ module tb_fec_system;
   // ==========================================================================
   // One transmitter clock for every lane, below the receiver clock. Above it
   // every backward slip loses a symbol (a known issue of the receiver), which
-  // would end the alignment each time.
+  // would end the alignment each time, so only the fast test runs a lane
+  // above it.
   function automatic void choose_lanes();
+    int top_lane;
+
     ppm = range(-200, -20);
     shuffle(logical);
     for (int p = 0; p < RECEIVERS; p++) begin
@@ -391,6 +437,18 @@ module tb_fec_system;
       start_phase[p]  = uniform(0.0, 1.0);
       skew_symbols[p] = range(0, SKEW_SYMBOLS_MAX);
       for (int k = 0; k < 4; k++) pulse[p][k] = PULSE[k] + uniform(-0.1, 0.1);
+    end
+
+    foreach (lane_ppm[p]) lane_ppm[p] = ppm;
+    fast_lane = -1;
+    if (inject) begin
+      top_lane = range(0, RECEIVERS - 1);
+      for (int p = 0; p < RECEIVERS; p++) skew_symbols[p] = range(0, TOP_SKEW_SPREAD);
+      skew_symbols[top_lane] += TOP_SKEW_SYMBOLS;
+    end
+    if (fast) begin
+      fast_lane           = range(0, RECEIVERS - 1);
+      lane_ppm[fast_lane] = FAST_PPM;
     end
   endfunction
 
@@ -414,7 +472,7 @@ module tb_fec_system;
       for (int k = 0; k < 4; k++) model_set(p, $sformatf("pulse[%0d]", k), pulse[p][k]);
       model_set(p, "pulse_main", PULSE_MAIN);
       model_set(p, "noise_rms", noise[p]);
-      model_set(p, "ppm", ppm);
+      model_set(p, "ppm", lane_ppm[p]);
       model_set(p, "delay", start_phase[p]);
       for (int g = 0; g < GROUPS; g++)
       model_set(p, $sformatf("afe_order[%0d]", g), afe_order[p][g]);
@@ -424,12 +482,27 @@ module tb_fec_system;
         stop("lane source refused");
       end
     end
+    if (inject) begin
+      system_set("errors_min", -1, 0);
+      system_set("errors_max", -1, ERRORS_MAX);
+      for (int k = 0; k < HEAVY_PAIRS; k++) begin
+        if (fr_system_add(system, "symbols", HEAVY_FIRST + HEAVY_SPACING * k, k % 3,
+                          HEAVY_ERRORS + k % 8, 0) != 0) begin
+          stop("FEC model refused an error item");
+        end
+      end
+    end
     if (fr_system_start(system) != 0) stop("lane sources did not start");
   endfunction
 
   function automatic void show_lanes();
     $display("tb: %s, seed %0d, %0d ppm, marker period %0d pairs (%0d clocks)", test_name, seed,
              ppm, AM_PERIOD, PERIOD_CLOCKS);
+    if (fast) $display("tb: lane %0d at %0d ppm", fast_lane, lane_ppm[fast_lane]);
+    if (inject) begin
+      $display("tb: 0 to %0d symbol errors a codeword, %0d to %0d more on pairs %0d + %0dk",
+               ERRORS_MAX, HEAVY_ERRORS, HEAVY_ERRORS + 7, HEAVY_FIRST, HEAVY_SPACING);
+    end
     for (int p = 0; p < RECEIVERS; p++) begin
       string order;
       order = "";
@@ -463,6 +536,7 @@ module tb_fec_system;
       if (apb_rsp[port].pready === 1'b1) break;
       @(negedge clk);
     end
+    landing_edge = edge_count + 1;
     rdata = apb_rsp[port].prdata;
     if (apb_rsp[port].pslverr !== 1'b0) begin
       fail($sformatf(
@@ -570,6 +644,8 @@ module tb_fec_system;
   function automatic void drive_afe(int p);
     if (fr_system_feed(system, p) != 0) fail($sformatf("lane %0d sent symbols of its own", p));
     fr_afe_step(receiver[p], int'(code_before[p]));
+    fr_system_sampled(system, p);
+    backward_history[p].push_back(int'(fr_system_get(system, "backward_slips", p)));
     for (int g = 0; g < GROUPS; g++) begin
       for (int j = 0; j < GROUP_SAMPLES; j++) begin
         adc_sample[p][g][j] = ADC_W'(fr_afe_sample(receiver[p], g, j));
@@ -605,6 +681,11 @@ module tb_fec_system;
     if (!fec_valid) begin
       require(fec_data == '0 && !fec_start && !fec_marker && fec_uncorrectable == '0,
               "fec_data, fec_start, fec_marker or fec_uncorrectable nonzero with fec_valid low");
+      return;
+    end
+    output_words++;
+    if (fast) begin
+      fail("an output word while a lane loses symbols");
       return;
     end
     if (!checking) return;
@@ -689,6 +770,41 @@ module tb_fec_system;
     end
   endtask
 
+  // With one lane losing a symbol at every backward slip, the block must
+  // stay unaligned for the whole check, that lane must never lock, and the
+  // other lanes must lock on their own lane numbers
+  task automatic check_unaligned();
+    logic [31:0] status;
+    bit          locked_seen[RECEIVERS];
+    wait_clocks(RESTART_GUARD);
+    foreach (locked_seen[p]) locked_seen[p] = 1'b0;
+    while (edge_count < restart_edge + UNALIGNED_CHECK) begin
+      read(FEC_PORT, FEC_STATUS, status);
+      require((status & FEC_STATUS_ALIGNED) == 0, $sformatf(
+              "STATUS 0x%0h, aligned while lane %0d loses symbols", status, fast_lane));
+      require(status[1] == 1'b0, $sformatf("STATUS 0x%0h, ALL_LOCKED with lane %0d slipping",
+                                           status, fast_lane));
+      read(FEC_PORT, FEC_LANE_STATUS + 13'(4 * fast_lane), status);
+      require(status[1:0] != 2'(LOCK_LOCKED), $sformatf(
+              "lane %0d locked while it loses symbols", fast_lane));
+      for (int p = 0; p < RECEIVERS; p++) begin
+        if (p == fast_lane) continue;
+        read(FEC_PORT, FEC_LANE_STATUS + 13'(4 * p), status);
+        if (status[1:0] == 2'(LOCK_LOCKED)) begin
+          locked_seen[p] = 1'b1;
+          require(int'(status[15:8]) == logical[p], $sformatf(
+                  "lane %0d shows lane number %0d, it carries %0d", p, status[15:8], logical[p]));
+        end
+      end
+      wait_clocks(range(20, 60));
+    end
+    for (int p = 0; p < RECEIVERS; p++) begin
+      if (p != fast_lane) require(locked_seen[p], $sformatf("lane %0d never locked", p));
+    end
+    $display("tb: unaligned for %0d clocks after RESTART (%.2f marker periods)",
+             edge_count - restart_edge, real'(edge_count - restart_edge) / PERIOD_CLOCKS);
+  endtask
+
   task automatic check_lane_status();
     logic [31:0] status;
     int          skew;
@@ -711,8 +827,8 @@ module tb_fec_system;
   // have landed and well before the next pair's
   task automatic take_snapshot();
     pair_done = 1'b0;
-    while (!pair_done) wait_clocks(1);
-    wait_until(last_word_edge + SNAPSHOT_DELAY);
+    while (!pair_done && !fast) wait_clocks(1);
+    if (!fast) wait_until(last_word_edge + SNAPSHOT_DELAY);
     fr_system_mark(system);
     write(FEC_PORT, FEC_CNT_CTRL, FEC_CNT_SNAPSHOT);
   endtask
@@ -761,27 +877,59 @@ module tb_fec_system;
       logic [31:0] value;
       read(FEC_PORT, FEC_CNT_MISMATCH + 13'(4 * p), value);
       $display("tb: %-24s %0d", $sformatf("CNT_MISMATCH[%0d]", p), value);
+      if (p == fast_lane) begin
+        require(value != 0, $sformatf("no bad marker counted on lane %0d, which loses symbols", p));
+      end
     end
     read(FEC_PORT, FEC_CNT_SKEW_ERR, low);
     $display("tb: %-24s %0d", "CNT_SKEW_ERR", low);
   endtask
 
+  // Correction must have been exercised on both sides of the limit
+  function automatic void check_injection();
+    longint restorable;
+    longint beyond;
+    restorable = fr_system_get(system, "codewords_within", 0);
+    beyond = fr_system_get(system, "codewords_beyond", 0);
+    $display(
+        "tb: %0d codewords within %0d symbols of the encoded one, %0d beyond, %0d of them miscorrected",
+        restorable, fr_fec_pkg::T, beyond, fr_system_get(system, "codewords_miscorrected", 0));
+    require(fr_system_get(system, "expected", EXPECT_CORRECTED) >= MINIMUM_PAIRS, $sformatf(
+            "only %0d codewords corrected", fr_system_get(system, "expected", EXPECT_CORRECTED)));
+    require(beyond > 0 && fr_system_get(system, "expected", EXPECT_UNCORRECTABLE) > 0,
+            "no codeword beyond the correction limit was counted");
+  endfunction
+
   task automatic report_receivers();
     logic [31:0] status;
     logic [31:0] forward;
     logic [31:0] backward;
+    int expected_backward;
+    int skipped;
     for (int p = 0; p < RECEIVERS; p++) begin
       write(p, RX_CNT_CTRL, 32'h1);
+
+      // The snapshot holds the slips of the ADC words captured 11 or more
+      // edges before it lands, which the AFE stepped one edge earlier
+      expected_backward = backward_history[p][landing_edge-12];
       read(p, RX_CNT_SLIP_FWD, forward);
       read(p, RX_CNT_SLIP_BWD, backward);
       read(p, RX_STATUS, status);
       require((status & RX_STATUS_CDR_LOCKED) != 0, $sformatf("receiver %0d lost CDR_LOCKED", p));
+      skipped = int'(fr_system_get(system, "skipped_tracked", p));
       $display(
-          "tb: receiver %0d: %0d bits compared, %0d bit errors, %0d symbol errors, %0d forward and %0d backward slips since release",
+          "tb: receiver %0d: %0d bits compared, %0d bit errors, %0d symbol errors, %0d forward and %0d backward slips since release, %0d symbols never sampled while tracked",
           p, fr_system_get(system, "compared_bits", p), fr_system_get(system, "bit_errors", p),
-          fr_system_get(system, "symbol_errors", p), forward, backward);
+          fr_system_get(system, "symbol_errors", p), forward, backward, skipped);
       require(fr_system_get(system, "placed", p) != 0 && fr_system_get(system, "losses", p) == 0,
               $sformatf("receiver %0d lost its place in the sent stream", p));
+      require(int'(backward) == expected_backward, $sformatf(
+              "receiver %0d counts %0d backward slips, the AFE made %0d", p, backward,
+              expected_backward));
+      if (p == fast_lane) begin
+        require(skipped > 0, $sformatf("receiver %0d at %0d ppm skipped no symbol while tracked", p,
+                                       lane_ppm[p]));
+      end
     end
   endtask
 
@@ -810,22 +958,35 @@ module tb_fec_system;
     checking = 1'b1;
     show_lane_status();
     restart();
-    wait_aligned();
-    check_lane_status();
+    if (fast) begin
+      check_unaligned();
+    end else begin
+      wait_aligned();
+      check_lane_status();
+      while (fr_system_get(system, "pairs_checked", 0) < MINIMUM_PAIRS) wait_clocks(10);
+    end
 
-    while (fr_system_get(system, "pairs_checked", 0) < MINIMUM_PAIRS) wait_clocks(10);
     take_snapshot();
     check_counters();
     report_receivers();
     read(FEC_PORT, FEC_STATUS, status);
-    require(status == FEC_STATUS_ALL, $sformatf("STATUS 0x%0h at the end", status));
+    if (fast) begin
+      require((status & FEC_STATUS_ALIGNED) == 0, $sformatf("STATUS 0x%0h at the end", status));
+    end else begin
+      require(status == FEC_STATUS_ALL, $sformatf("STATUS 0x%0h at the end", status));
+    end
 
     drain_messages();
     pairs = int'(fr_system_get(system, "pairs_checked", 0));
-    require(pairs >= MINIMUM_PAIRS, $sformatf(
-            "%0d pairs checked, fewer than %0d", pairs, MINIMUM_PAIRS));
+    if (fast) begin
+      require(output_words == 0, $sformatf("%0d output words", output_words));
+    end else begin
+      require(pairs >= MINIMUM_PAIRS, $sformatf(
+              "%0d pairs checked, fewer than %0d", pairs, MINIMUM_PAIRS));
+    end
     require(fr_system_get(system, "pairs_unknown", 0) == 0,
             "pairs whose received words were not known");
+    if (inject) check_injection();
     $display(
         "tb: %0d edges, %0d pairs checked, %0d with corrections, %0d failed, %0d failures in C",
         edge_count, pairs, fr_system_get(system, "pairs_corrected", 0), fr_system_get(
@@ -843,7 +1004,11 @@ module tb_fec_system;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fec_system";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     late_period = test_name == "fec_system_late";
-    if (!late_period && test_name != "fec_system") stop($sformatf("no test %s", test_name));
+    inject      = test_name == "fec_system_errors";
+    fast        = test_name == "fec_system_fast";
+    if (!late_period && !inject && !fast && test_name != "fec_system") begin
+      stop($sformatf("no test %s", test_name));
+    end
     random_state   = 64'h2545_F491_4F6C_DD1D ^ {32'h0, seed};
     edge_count     = 0;
     failures       = 0;
@@ -852,6 +1017,8 @@ module tb_fec_system;
     synced         = 1'b0;
     pair_done      = 1'b0;
     last_word_edge = 0;
+    output_words   = 0;
+    landing_edge   = 0;
     lane_valid     = '0;
     lane_data      = '0;
     for (int p = 0; p < PORTS; p++) apb_req[p] = '0;
