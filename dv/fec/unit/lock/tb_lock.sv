@@ -719,6 +719,43 @@ module tb_lock;
     end
   endtask
 
+  // Lane words are ignored in reset, so a marker that reaches the word
+  // registers then is never found. The lane must stay in search after the
+  // release and lock on the stream that follows.
+  task automatic test_reset_words();
+    test_name = "reset_words";
+    set_cfg(AM_PERIOD_MIN, 3, 2, 3);
+    for (int run = 0; run < 8; run++) begin
+      lane_model.stream.delete();
+      lane_model.append_random(longint'($urandom_range(0, LANE_BITS - 1)));
+      lane_model.append_marker(run % LANES, run, 0);
+      lane_model.append_random(2 * LANE_BITS);
+
+      rst_n    = 1'b0;
+      search   = 1'b0;
+      in_valid = 1'b1;
+      for (longint word = 0; word < 2; word++) begin
+        in_data = lane_model.stream_word(word);
+        @(negedge clk);
+      end
+      in_valid = 1'b0;
+      lane_model.reset();
+      lane_model.clear_counts();
+      rst_n = 1'b1;
+      repeat (LOCK_TAG_LATENCY + 4) step();
+      expect_that(lane_model.count_found == 0 && errors == 0, $sformatf(
+                  "run %0d: a marker given in reset was found", run));
+
+      clean_run(5);
+      lane_model.build_lane(longint'($urandom_range(LANE_BITS, 3 * LANE_BITS)), (run + 1) % LANES,
+                            $urandom_range(0, 15), errors_of, shifts_of);
+      play(10);
+      expect_that(
+          lane_model.count_found == 1 && lane_model.count_locked == 1 && lane_model.count_tags == 2,
+          $sformatf("run %0d: no lock after a reset with markers", run));
+    end
+  endtask
+
   initial begin
     int    seed;
     string test;
@@ -755,6 +792,7 @@ module tb_lock;
     if (test == "all" || test == "gaps") test_gaps();
     if (test == "all" || test == "search") test_search();
     if (test == "all" || test == "period") test_period();
+    if (test == "all" || test == "reset_words") test_reset_words();
 
     if (errors == 0 && failures == 0) begin
       $display("PASS tb_lock %s %0d lanes seed %0d", test, LANES, seed);

@@ -225,6 +225,18 @@ module tb_fec_regs;
     end
   end
 
+  // Restart command pulse, checked at every edge from the first in reset
+  always @(posedge clk) begin
+    logic restart_due;
+    restart_due = sys_rst_n && apb_req.psel && apb_req.penable && apb_req.pwrite
+               && apb_req.paddr[12:2] == CTRL[12:2] && apb_req.pstrb[0] && apb_req.pwdata[1];
+    #1;
+    for (int slave = 0; slave < SLAVES; slave++) begin
+      check(restart[slave] == restart_due, $sformatf(
+            "slave %0d: restart %b, expected %b", slave, restart[slave], restart_due));
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Event stimulus
   // --------------------------------------------------------------------------
