@@ -50,11 +50,14 @@ COMPILE = re.compile(r"^(?:\S*ccache )?\S*c\+\+ .* -c ", re.MULTILINE)
 # Lines either side of the table's line number in which the old text is sought
 WINDOW = 3
 
-# Set by --benches, --build-target and --proofs for a table of other benches.
-# Each bench row is a label pattern with named groups, and the bench, binary,
-# pass line and arguments that the groups fill in.
+# Set by --benches, --build-target, --sim-target and --proofs for a table of
+# other benches. Each bench row is a label pattern with named groups, and the
+# bench, binary, pass line and arguments that the groups fill in. A row
+# without a binary runs in the simulator, by the make target of --sim-target
+# with the row's arguments.
 BENCHES = []
 BUILD_TARGET = "mutant-build"
+SIM_TARGET = "mutant-sim"
 PROOFS = os.path.join("dv", "mutants", "eqy")
 
 
@@ -292,7 +295,7 @@ def run_test(builds, folder, test, timeout):
         command = [binary] + test.arguments
         failure = FAILURE
     else:
-        command = ["make", "--no-print-directory", "-s", "-C", folder, "mutant-sim"]
+        command = ["make", "--no-print-directory", "-s", "-C", folder, SIM_TARGET]
         command += test.arguments
         failure = test.sim_failure
     status = call(command, log, timeout, folder)
@@ -383,7 +386,7 @@ def fault_and_run(root, directory, builds, mutant, model_dir, arguments, slots):
 # Main
 # ----------------------------------------------------------------------------
 def main():
-    global BUILD_TARGET, PROOFS
+    global BUILD_TARGET, SIM_TARGET, PROOFS
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--dir", required=True)
@@ -403,11 +406,14 @@ def main():
     parser.add_argument("--benches", help="table of test label patterns and their benches")
     parser.add_argument("--build-target", default="mutant-build",
                         help="make target that builds a bench inside a copy")
+    parser.add_argument("--sim-target", default="mutant-sim",
+                        help="make target that runs a simulator test inside a copy")
     parser.add_argument("--proofs", default=os.path.join("dv", "mutants", "eqy"),
                         help="folder of the equivalence proofs")
     arguments = parser.parse_args()
 
-    BUILD_TARGET, PROOFS = arguments.build_target, arguments.proofs
+    BUILD_TARGET, SIM_TARGET, PROOFS = (arguments.build_target, arguments.sim_target,
+                                        arguments.proofs)
     if arguments.benches:
         with open(arguments.benches, encoding="utf-8") as table:
             rows = [line.rstrip("\n").split("\t") for line in table
@@ -418,7 +424,8 @@ def main():
 
     root = os.getcwd()
     arguments.builds = os.path.abspath(arguments.builds)
-    Test.sim_failure = re.compile(r"TEST FAILED|" + arguments.sim_failure, re.MULTILINE)
+    # A unit testbench in the simulator reports its failure as in Verilator
+    Test.sim_failure = re.compile(r"TEST FAILED|^FAIL tb_|" + arguments.sim_failure, re.MULTILINE)
     directory = os.path.abspath(arguments.dir)
     os.makedirs(directory, exist_ok=True)
     mutants = read_table(arguments.table)
