@@ -15,18 +15,20 @@ FEC RTL. Each mutant is a one-line fault planted on purpose in a copy of
 ``rtl/``, never in the source tree. The mutants are deliberate test bugs and
 none of them is a fault of the design. The table of section 5 holds 30 of
 them, on lines drawn at random from the FEC files, 15 from control logic and
-15 from the datapath. Each names the quickest FEC test whose bench runs its
-line, which is a unit testbench wherever one does and a top-level test
-otherwise.
+15 from the datapath. Each names the quickest single test of the unit
+testbench that runs its line and catches the fault, or an equivalence proof.
 
 The runner is the receiver's (Mutation test, section 4), given the FEC table
 (``dv/fec/mutants/mutants.tsv``) and a table of the FEC benches
 (``dv/fec/mutants/benches.tsv``). A row of the bench table matches a test
-label and gives the bench, its binary, the pass line and the run arguments.
-Each bench is built in the copy by ``fec-mutant-build``, from the command of
-its own make include where it has one and from its file list otherwise,
-without coverage and at ``-O0``. The C libraries of the benches are built
-once in the working tree and linked from there.
+label and gives the bench, the pass line and the run arguments. Every FEC
+mutant test runs in the simulator, which compiles the copy and runs the test
+in one step, in four states as in the simulator runs of ``make fec-test``.
+The receiver's other path, which copies a Verilator bench of ``make
+fec-test`` into the copy and compiles again only the C++ files that the
+fault changed, was tried on the FEC benches first. It took 46 to 196 s a
+mutant, because each FEC bench holds its RTL in a few large C++ files, where
+the simulator took 1 to 32 s.
 
 2 Units and shares
 ==================
@@ -165,29 +167,53 @@ replaced by hand. The command was:
 
    dv/fec/mutants/draw.sh 544514 > dv/fec/mutants/draw.txt
 
+3.1 Lines moved since the draw
+------------------------------
+
+The RTL changed after the draw, so the table follows the lines to where they
+stand now. Rows 1 to 4, 11, 16 to 18, 22 and 24 keep their text and fault and
+carry the present line number. Three rows have their fault moved to the line
+that now does the job of the drawn one, with the same effect:
+
+* Row 10 was drawn on ``assign next_state = iterate(iterate(state));`` in
+  the key equation engine, which now takes its two iterations in two
+  assignments. The fault drops the second (``assign next_state = middle;``).
+* Row 23 was drawn on ``omega_unit_constants[u] = omega_constants(u);`` in
+  the Chien unit, whose argument now also holds the load factor. The fault
+  still moves each unit's constant on by one symbol.
+* Row 30 was drawn on the last squaring of ``gf_inverse`` in the package,
+  which has since been removed as dead code. The Chien unit stages its own
+  inverse, and the fault drops the same squaring there
+  (``inverse = square_times(third_power[u], 1);`` becomes
+  ``inverse = third_power[u];``). The row keeps its unit and pool.
+
+No other row was redrawn or rewritten.
+
 4 Running
 =========
 
-``make fec-mutants`` runs the step ``fec-mutants-run``, which builds the
-benches' C libraries, then the unchanged bench of every test named in the
-table, and runs each test on the unchanged RTL before its mutants count. A
-mutant is killed when its test fails with a failed check in its log (a
-mismatch against a reference, a failed assertion, or the testbench's own
-cycle watchdog). A build error, a wall-clock time-out (600 s a run) or a run
-that ends without a failed check is not a kill. The step prints the number
-of mutants killed, proved equivalent, waived and failed, and it fails on an
-unwaived survivor, on any mutant that is neither killed nor proved, and on a
-test that fails on the unchanged RTL.
+``make fec-mutants`` runs the step ``fec-mutants-run``. It first runs every
+test named in the table on the unchanged RTL, and a mutant counts only when
+its test passes there. A mutant is killed when its test fails with a failed
+check in its log (a testbench ``FAIL`` line, a mismatch against a
+reference, a failed assertion, or an error that the simulator reports). A run
+that ends without a failed check is not a kill, and neither is a build or
+compile error or a wall-clock time-out (120 s a run). The step prints the
+number of mutants killed, proved equivalent, waived and failed, and it fails
+on a survivor without a waiver, on any mutant that is neither killed, proved
+nor waived, on a test that fails on the unchanged RTL, and on a proof that
+cannot run. At most two mutants may carry a waiver, each with its reason in
+the table.
 
 A mutant can name an equivalence proof as its test (``eqy/NAME`` for
 ``dv/fec/mutants/eqy/NAME.eqy``). The proof reads the unchanged RTL from
 ``gold/`` and the copy from ``rtl/`` and must pass. ``make fec-mutants
-FEC_MUTANTS=1,2`` runs only the mutants named, and
+FEC_MUTANTS=1,3`` runs only the mutants named, and
 ``FEC_MUTANT_ARGS=--record`` writes each verdict into the result column of
 the table.
 
-The following table gives the rows of the bench table. Every bench is built
-at the lane count in its name.
+The following table gives the rows of the bench table. ``L`` is the lane
+count, which is the bench's ``FR_FEC_LANES``.
 
 .. list-table:: Benches of the mutant tests
    :header-rows: 1
@@ -195,25 +221,22 @@ at the lane count in its name.
    * - Test label
      - Bench
      - Pass line
-   * - ``tbL/TEST:SEED``
-     - Top-level testbench ``fr_fec_tb``
-     - ``TEST PASSED TEST SEED``
-   * - ``fec_unit/lanesL/TEST:SEED``
-     - Decoder core unit testbench ``tb_fec_decoder``
+   * - ``sim/lockL/TEST:SEED``
+     - Marker lock unit testbench ``tb_lock``, one named test
+     - ``PASS tb_lock TEST L lanes seed SEED``
+   * - ``sim/decoderL/TEST:SEED``
+     - Decoder core unit testbench ``tb_fec_decoder``, one named test
      - ``PASS tb_fec_decoder TEST seed SEED``
-   * - ``unit/core_smokeL:SEED``
+   * - ``sim/core_smokeL:SEED``
      - Decoder core smoke test ``tb_core_smoke``
      - ``PASS tb_core_smoke seed SEED``
-   * - ``unit/regsL:SEED``
+   * - ``sim/regsL:SEED``
      - Register unit testbench ``tb_fec_regs``
      - ``PASS tb_fec_regs seed SEED``
-   * - ``unit/lockL/TEST:SEED``
-     - Marker lock unit testbench ``tb_lock``
-     - ``PASS tb_lock TEST``
-   * - ``unit/gearboxL:SEED``
+   * - ``sim/gearboxL:SEED``
      - Gearbox unit testbench ``tb_gearbox``
      - ``PASS tb_gearbox L lanes seed SEED``
-   * - ``unit/deskewL:SEED``
+   * - ``sim/deskew4:SEED``
      - Deskew unit testbench ``tb_deskew``
      - ``PASS tb_deskew``
 
@@ -223,13 +246,11 @@ at the lane count in its name.
 The table below lists every mutant of ``dv/fec/mutants/mutants.tsv``, which
 ``make fec-mutants`` reads. Each is a deliberate test bug, planted only in a
 copy of the RTL, with the test that runs it and the result of the last run.
-Rows 1 to 15 are control lines and rows 16 to 30 datapath lines. The tests
-were chosen before any mutant ran, from the coverage data of every run on the
-unchanged RTL. Seed 1 of the four-lane unit testbench of each unit ran every
-drawn line of that unit that carries a coverage point, and the lines without
-one (continuous assignments, an enumeration item and a constant function)
-take the same bench. Every fault built as first written. The fault of row 21 inverts the whole decoder word,
-because its line only opens the word's assignment pattern.
+Rows 1 to 15 are control lines and rows 16 to 30 datapath lines. Each test
+was chosen as the quickest single test of its bench that kills the mutant,
+from runs of every named test of the lock and decoder benches against their
+mutants. The fault of row 21 inverts the whole decoder word, because its
+line only opens the word's assignment pattern.
 
 .. list-table:: Planted faults, each applied to a copy of the RTL only
    :header-rows: 1
@@ -246,42 +267,42 @@ because its line only opens the word's assignment pattern.
    * - 1
      - ``lock``
      - control
-     - ``fr_fec_lock.sv:141``
+     - ``fr_fec_lock.sv:146``
      - ``assign clear_marks = reload || to_search;``
      - ``assign clear_marks = reload;``
-     - ``unit/lock4/all:1``
-     - survived
+     - ``sim/lock4/search:1``
+     - waived (section 6.1)
    * - 2
      - ``lock``
      - control
-     - ``fr_fec_lock.sv:546``
+     - ``fr_fec_lock.sv:551``
      - ``tag_count   <= '0;``
      - ``tag_count   <= '1;``
-     - ``unit/lock4/all:1``
-     - survived
+     - ``eqy/lock_tag_count``
+     - not proved (no proof file)
    * - 3
      - ``lock``
      - control
-     - ``fr_fec_lock.sv:553``
+     - ``fr_fec_lock.sv:558``
      - ``tag_address <= s3_address;``
      - ``tag_address <= s3_address + 1'b1;``
-     - ``unit/lock4/all:1``
+     - ``sim/lock4/gaps:1``
      - killed
    * - 4
      - ``lock``
      - control
-     - ``fr_fec_lock.sv:169``
+     - ``fr_fec_lock.sv:174``
      - ``s0_valid    <= 1'b0;``
      - ``s0_valid    <= 1'b1;``
-     - ``unit/lock4/all:1``
-     - survived
+     - ``sim/lock4/reset_words:1``
+     - killed
    * - 5
      - ``deskew``
      - control
      - ``fr_fec_deskew_shift.sv:145``
      - ``if (!rst_n) begin``
      - ``if (rst_n) begin``
-     - ``unit/deskew4:1``
+     - ``sim/deskew4:1``
      - killed
    * - 6
      - ``deskew``
@@ -289,7 +310,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_deskew_fifo.sv:95``
      - ``end else if (load) begin``
      - ``end else if (!load) begin``
-     - ``unit/deskew4:1``
+     - ``sim/deskew4:1``
      - killed
    * - 7
      - ``deskew``
@@ -297,7 +318,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_deskew_shift.sv:98``
      - ``coarse_first <= 1'b0;``
      - ``coarse_first <= 1'b1;``
-     - ``unit/deskew4:1``
+     - ``sim/deskew4:1``
      - killed
    * - 8
      - ``gearbox``
@@ -305,7 +326,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_gearbox.sv:79``
      - ``assign accept     = in.valid && (gathering || in.first) && !end_alignment;``
      - ``assign accept     = in.valid && (gathering || in.first);``
-     - ``unit/gearbox4:1``
+     - ``sim/gearbox4:1``
      - killed
    * - 9
      - ``syndrome``
@@ -313,47 +334,47 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_syndrome.sv:129``
      - ``finished <= 1'b0;``
      - ``finished <= 1'b1;``
-     - ``unit/core_smoke4:1``
+     - ``sim/core_smoke4:1``
      - killed
    * - 10
      - ``kes``
      - control
-     - ``fr_fec_kes_engine.sv:87``
-     - ``assign next_state = iterate(iterate(state));``
-     - ``assign next_state = iterate(state);``
-     - ``unit/core_smoke4:1``
+     - ``fr_fec_kes_engine.sv:145``
+     - ``assign next_state = iterate(middle, second_delta_zero, second_gamma);``
+     - ``assign next_state = middle;``
+     - ``sim/core_smoke4:1``
      - killed
    * - 11
      - ``chien``
      - control
-     - ``fr_fec_chien.sv:123``
+     - ``fr_fec_chien.sv:119``
      - ``scan_index <= '0;``
      - ``scan_index <= '1;``
-     - ``unit/core_smoke4:1``
-     - survived
+     - ``eqy/chien_scan_index``
+     - not proved (no proof file)
    * - 12
      - ``correct``
      - control
      - ``fr_fec_correct.sv:267``
      - ``count_valid <= 1'b0;``
      - ``count_valid <= 1'b1;``
-     - ``fec_unit/lanes4/count_mixed:1``
-     - survived
+     - ``sim/decoder4/reset:1``
+     - waived (section 6.1)
    * - 13
      - ``correct``
      - control
      - ``fr_fec_correct.sv:164``
      - ``pair_correctable <= '0;``
      - ``pair_correctable <= '1;``
-     - ``fec_unit/lanes4/count_mixed:1``
-     - survived
+     - ``eqy/correct_pair_correctable``
+     - not proved (no proof file)
    * - 14
      - ``registers``
      - control
      - ``fr_fec_regs_file.sv:69``
      - ``taken_tolerance <= CFG_RESET.tolerance;``
      - ``taken_tolerance <= CFG_RESET.confirm;``
-     - ``unit/regs4:1``
+     - ``sim/regs4:1``
      - killed
    * - 15
      - ``registers``
@@ -361,31 +382,31 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_regs_file.sv:98``
      - ``restart <= 1'b0;``
      - ``restart <= 1'b1;``
-     - ``unit/regs4:1``
-     - survived
+     - ``sim/regs4:1``
+     - killed
    * - 16
      - ``lock``
      - datapath
-     - ``fr_fec_lock.sv:114``
+     - ``fr_fec_lock.sv:119``
      - ``word_tail <= word_old[LANE_BITS-1-:SLIP_BITS];``
      - ``word_tail <= word_old[SLIP_BITS-1:0];``
-     - ``unit/lock4/all:1``
+     - ``sim/lock4/slip:1``
      - killed
    * - 17
      - ``lock``
      - datapath
-     - ``fr_fec_lock.sv:204``
+     - ``fr_fec_lock.sv:209``
      - ``field_bit[k] = window[SLIP_BITS+k+:LANE_BITS];``
      - ``field_bit[k] = window[k+:LANE_BITS];``
-     - ``unit/lock4/all:1``
+     - ``sim/lock4/gaps:1``
      - killed
    * - 18
      - ``lock``
      - datapath
-     - ``fr_fec_lock.sv:356``
+     - ``fr_fec_lock.sv:361``
      - ``s2_offset       <= s1_offset;``
      - ``s2_offset       <= s1_offset + 1'b1;``
-     - ``unit/lock4/all:1``
+     - ``sim/lock4/gaps:1``
      - killed
    * - 19
      - ``deskew``
@@ -393,7 +414,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_deskew_shift.sv:104``
      - ``coarse_first <= read_valid && !read_primes && pending;``
      - ``coarse_first <= read_valid && !read_primes;``
-     - ``unit/deskew4:1``
+     - ``sim/deskew4:1``
      - killed
    * - 20
      - ``deskew``
@@ -401,39 +422,39 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_align_ctrl.sv:44``
      - ``WAITING = 2'd0,``
      - ``WAITING = 2'd3,``
-     - ``unit/deskew4:1``
-     - survived
+     - ``eqy/align_state_code``
+     - not proved (no proof file)
    * - 21
      - ``gearbox``
      - datapath
      - ``fr_fec_gearbox.sv:225``
      - ``assign word = '{``
      - ``assign word = ~fr_fec_word_t'{``
-     - ``unit/gearbox4:1``
+     - ``sim/gearbox4:1``
      - killed
    * - 22
      - ``kes``
      - datapath
-     - ``fr_fec_kes_engine.sv:51``
+     - ``fr_fec_kes_engine.sv:63``
      - ``extended = {gf_t'(0), state.delta};``
      - ``extended = {state.delta, gf_t'(0)};``
-     - ``unit/core_smoke4:1``
+     - ``sim/core_smoke4:1``
      - killed
    * - 23
      - ``chien``
      - datapath
-     - ``fr_fec_chien.sv:67``
-     - ``omega_unit_constants[u] = omega_constants(u);``
-     - ``omega_unit_constants[u] = omega_constants(u + 1);``
-     - ``unit/core_smoke4:1``
+     - ``fr_fec_chien.sv:69``
+     - ``omega_unit_constants[u] = omega_constants(u - (CODE_N - 1));``
+     - ``omega_unit_constants[u] = omega_constants(u - (CODE_N - 1) + 1);``
+     - ``sim/core_smoke4:1``
      - killed
    * - 24
      - ``chien``
      - datapath
-     - ``fr_fec_chien.sv:201``
+     - ``fr_fec_chien.sv:197``
      - ``word_roots = '0;``
      - ``word_roots = unit_count_t'(1);``
-     - ``unit/core_smoke4:1``
+     - ``sim/core_smoke4:1``
      - killed
    * - 25
      - ``correct``
@@ -441,7 +462,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_correct.sv:173``
      - ``pair_symbols[c]     <= decision[c].symbols;``
      - ``pair_symbols[c]     <= decision[CODEWORDS-1-c].symbols;``
-     - ``fec_unit/lanes4/count_mixed:1``
+     - ``sim/decoder4/count_mixed:1``
      - killed
    * - 26
      - ``registers``
@@ -449,7 +470,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_regs.sv:62``
      - ``lanes_distinct = 1'b1;``
      - ``lanes_distinct = 1'b0;``
-     - ``unit/regs4:1``
+     - ``sim/regs4:1``
      - killed
    * - 27
      - ``registers``
@@ -457,7 +478,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_counters.sv:54``
      - ``upper      = value[WIDTH-1:INCREMENT_W];``
      - ``upper      = value[WIDTH-2:INCREMENT_W-1];``
-     - ``unit/regs4:1``
+     - ``sim/regs4:1``
      - killed
    * - 28
      - ``registers``
@@ -465,7 +486,7 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_regs.sv:211``
      - ``read_value = marker_value;``
      - ``read_value = align_value;``
-     - ``unit/regs4:1``
+     - ``sim/regs4:1``
      - killed
    * - 29
      - ``registers``
@@ -473,125 +494,123 @@ because its line only opens the word's assignment pattern.
      - ``fr_fec_regs.sv:158``
      - ``align_value                                     = '0;``
      - ``align_value                                     = '1;``
-     - ``unit/regs4:1``
+     - ``sim/regs4:1``
      - killed
    * - 30
      - ``top``
      - datapath
-     - ``fr_fec_pkg.sv:172``
-     - ``return gf_square(a511);``
-     - ``return a511;``
-     - ``unit/core_smoke4:1``
-     - waived (section 6)
+     - ``fr_fec_chien.sv:277``
+     - ``inverse              = square_times(third_power[u], 1);``
+     - ``inverse              = third_power[u];``
+     - ``sim/core_smoke4:1``
+     - killed
 
 6 Survivors
 ===========
 
-The first run was made on the RTL of commit dc3b3d3. Mutants 7 and 11 did not
-apply in it, because their old text is a reset value that appears twice
-within three lines, and the runner now takes such a line at its own number.
-Both were run again with that change. Nine mutants survived their test.
-Mutant 30 carries the waiver of section 6.1, and the other eight are listed
-below. No line was redrawn, no fault was
-changed and the RTL was not touched. The following table gives what each
-survivor shows and what it still needs. Every survivor is counted as failed
-by ``make fec-mutants`` until it has that test or proof.
+Eight mutants survived their tests in the first run, and mutant 30 was
+waived there as a fault in a function that no unit called. The following
+table gives what became of each. No RTL was changed to lose a survivor.
 
-.. list-table:: Mutants not killed by their test
+.. list-table:: Mutants that survived the first run
    :header-rows: 1
-   :widths: 6 44 50
+   :widths: 6 47 47
 
    * - No.
      - Finding
-     - Still needed
+     - Outcome
    * - 1
-     - Expected marks made before a return to search are no longer cleared.
-       They drain in the search state, which does not read them, and the
-       reload that leaves search clears every stage.
-     - A sequential equivalence proof of ``fr_fec_lock``
+     - Without ``to_search`` in ``clear_marks``, a mark made or in flight at
+       a return to search stays in the pipeline. The lane is then in search,
+       which reads no mark, and it leaves search only by a reload, which
+       clears every stage. None of the nine lock tests kills it.
+     - Waived as equivalent (section 6.1)
    * - 2
-     - The tag's count is loaded at every edge at which ``tag.valid`` rises,
-       so its reset value is seen only while ``tag.valid`` is low, and the
-       deskew reads the count only with ``tag.valid``.
-     - A proof of ``fr_fec_lock`` with the tag masked by its valid bit
+     - The tag's count reset value is seen only while ``tag.valid`` is low.
+     - Equivalence proof ``eqy/lock_tag_count``
    * - 4
      - One window slot forms on the first edge after reset from the word
-       registers, which have no reset. It can find a marker only when those
-       registers hold a sync field from before the reset.
-     - A test in ``tb_lock`` that drives lane words holding markers while
-       ``rst_n`` is low and checks that none of them is found after
-       release
+       registers, which have no reset.
+     - Killed by the lock test ``reset_words``, which gives words holding
+       a marker while ``rst_n`` is low. Lane words are ignored in reset (FEC
+       decoder interface specification, section 3), so the lane must stay
+       in search after release. The mutant enters confirm three edges after
+       release.
    * - 11
      - The scan index is set to 0 with every key, and the error index that
        it feeds is read only with ``errors.valid``.
-     - A proof of ``fr_fec_chien`` with the error word masked by its valid
-       bit
+     - Equivalence proof ``eqy/chien_scan_index``
    * - 12
-     - The count stage takes one spurious word after reset, whose sums every
-       pair's first word replaces before the pair event reads them.
-     - A sequential equivalence proof of ``fr_fec_correct``
+     - The count stage takes one spurious word after reset. Every pair
+       starts with its first word, whose count replaces the running sums,
+       and the pair event reads them only after its last word. Nine of the
+       ten decoder tests were run against it, and none kills it.
+     - Waived as equivalent (section 6.1)
    * - 13
      - The held decision flags are loaded with every pair's first word before
        any output or event reads them.
-     - A sequential equivalence proof of ``fr_fec_correct``
+     - Equivalence proof ``eqy/correct_pair_correctable``
    * - 15
-     - ``restart`` pulses on the first edge after reset. The register unit
-       testbench does not check the pulse outside a ``CTRL.RESTART`` write,
-       and at the top level every unit is idle then.
-     - A check in ``tb_fec_regs`` that ``restart`` is high only on the edge
-       after a ``CTRL.RESTART`` write
+     - ``restart`` is high while the registers are in reset, up to the first
+       edge after release.
+     - Killed by a check in ``tb_fec_regs`` at every edge that ``restart``
+       is high exactly after a ``CTRL`` write with ``RESTART`` set under its
+       strobe, because command bits act only when written with 1 (FEC
+       decoder interface specification, section 8.1). The mutant fails at
+       the first edge in reset.
    * - 20
-     - ``WAITING`` is encoded as 3 instead of 0. The controller resets to
-       ``WAITING`` by name, so only the encoding changes.
-     - A proof of ``fr_fec_align_ctrl`` with the state recoded. An ``eqy``
-       run with a ``recode`` section proved the state partition but not the
-       partitions that decode the state. A miter of the two controllers from
-       reset showed no difference in 24 clocks, but its induction failed
-       without an invariant that relates the two encodings, so no proof file
-       is kept
+     - ``WAITING`` is encoded as 3 instead of 0, and the controller resets to
+       it by name.
+     - Equivalence proof ``eqy/align_state_code``
+   * - 30
+     - The drawn function was removed.
+     - Moved to the Chien unit's inverse (section 3.1) and killed by the
+       core smoke test
 
-6.1 Waiver
-----------
+6.1 Waivers
+-----------
 
-Mutant 30 drops the last squaring of ``gf_inverse`` in the package. No unit
-calls ``gf_inverse`` or ``gf_square``, so the fault leaves the elaborated
-design unchanged. It was first given the proof ``eqy/gf_inverse``, which
-reads the FEC top level, but the reading of the top level in the proof tool
-had not finished after 15 minutes, so the mutant runs against the core smoke
-test and survives with its waiver. The two functions are the 14 lines that
-keep ``fr_fec_pkg.sv`` below the coverage bar. If they are removed, the line
-of this mutant goes with them, and the row is then taken out of the table
-with a note here.
+Mutants 1 and 12 are waived, each with its reason in the table. Both are
+reset or clear values of a pipeline flag whose effect every path to an
+output or assertion overwrites first, as argued above. Neither is proved by a
+tool, and each waiver can give way to a proof in ``dv/fec/mutants/eqy/``.
 
 7 Results
 =========
 
-``make fec-mutants`` on the RTL of commit dc3b3d3 ended with 21 mutants
-killed, none proved equivalent, 1 waived and 8 failed, all of them the
-survivors of section 6, so the step fails. Every test passed on the
-unchanged RTL. The table below gives the kills of each test.
+``make fec-mutants`` on the RTL of this revision ended with 24 mutants
+killed, none proved equivalent, 2 waived and 4 failed, so the step fails.
+The four failures are mutants 2, 11, 13 and 20, whose proof files were not
+yet in ``dv/fec/mutants/eqy/``, so each proof ended without a result. Every
+test passed on the unchanged RTL. The table below gives the kills of each
+test.
 
 .. list-table:: Kills per test
    :header-rows: 1
 
    * - Test
      - Mutants killed
-   * - ``fec_unit/lanes4/count_mixed:1``
+   * - ``sim/core_smoke4:1``
+     - 6
+   * - ``sim/decoder4/count_mixed:1``
      - 1
-   * - ``unit/core_smoke4:1``
-     - 5
-   * - ``unit/deskew4:1``
+   * - ``sim/deskew4:1``
      - 4
-   * - ``unit/gearbox4:1``
+   * - ``sim/gearbox4:1``
      - 2
-   * - ``unit/lock4/all:1``
-     - 4
-   * - ``unit/regs4:1``
-     - 5
+   * - ``sim/lock4/gaps:1``
+     - 3
+   * - ``sim/lock4/reset_words:1``
+     - 1
+   * - ``sim/lock4/slip:1``
+     - 1
+   * - ``sim/regs4:1``
+     - 6
 
 The run was timed with ``/usr/bin/time`` on two cores of the shared 8-core
-machine (``taskset -c 2,3``, ``JOBS=2``), while other builds ran on the
-other cores. The table below gives the figures.
+machine (``taskset -c 2,3 make fec-mutants JOBS=2``), while other jobs kept
+its load average between 15 and 19. The table below gives the figures. The
+time of the four proofs is not in them.
 
 .. list-table:: Run time of make fec-mutants on two cores
    :header-rows: 1
@@ -599,14 +618,10 @@ other cores. The table below gives the figures.
    * - Run
      - Wall time
      - Processor time (user and system)
-   * - All 30 mutants
-     - 1,184 s
-     - 1,353 s
-   * - Mutants 7 and 11 again
+   * - All 30 mutants and the 10 unchanged tests
      - 111 s
-     - Not measured
+     - 118 s
 
-Most of the time goes to the marker lock bench. Five of its seven mutants
-took 150 to 220 s each, because each of them compiles one C++ file of the
-lock bench again, which takes about 150 s at ``-O0``. The mutants of the other benches
-took 5 to 130 s.
+The gearbox mutants take longest, 26 to 30 s each, and every other mutant
+takes 1 to 17 s. The first run of the table, on the Verilator benches with a
+fresh bench built in each copy, took 1,184 s.

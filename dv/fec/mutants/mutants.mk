@@ -29,9 +29,9 @@ fec-mutants-run:
 # Benches
 # ----------------------------------------------------------------------------
 # Every mutant test is a unit testbench in the simulator, in four states as
-# in the simulator runs of make fec-test. The simulator compiles a copy in
-# about a second, where a Verilator bench of make fec-test took 45 to 200 s
-# to compile again for each mutant, even with only the changed C++ files.
+# in the simulator runs of make fec-test. A mutant takes 1 to 30 s there,
+# where a copy of a Verilator bench of make fec-test took 46 to 196 s to
+# verilate and compile again, even with only the changed C++ files compiled.
 FEC_MUTANT_TOP_lock      := tb_lock
 FEC_MUTANT_TOP_gearbox   := tb_gearbox
 FEC_MUTANT_TOP_deskew    := tb_deskew
