@@ -84,7 +84,7 @@ module fr_mlse_line #(
   assign ends_next = {in_data, (DEPTH == 1) ? in_data : stage[BEFORE_LAST]};
 
   a_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) shifting |=> ends == $past(ends_next));
+  assert property (@(posedge clk) disable iff (!rst_n) shifting |=> ends === $past(ends_next));
 `endif
 
 endmodule

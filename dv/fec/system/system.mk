@@ -186,7 +186,7 @@ $(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV
 # fec-test-system runs every test in the simulator. fec-test-system-verilator
 # builds the bench in Verilator, which took 13 minutes on two shared cores,
 # and runs every test there. fec-test-system-unknown runs the simulator from
-# an unknown start, which is not part of the suite.
+# an unknown start alone, and fec-test-system runs it with the others.
 .PHONY: fec-test-system fec-test-system-verilator fec-test-system-unknown fec-system-summary \
         $(FEC_SYSTEM_SIM_TARGETS) $(FEC_SYSTEM_VERILATOR_TARGETS) $(FEC_SYSTEM_UNKNOWN_TARGETS)
 
@@ -199,7 +199,8 @@ FEC_SYSTEM_STEP = mkdir -p $(FEC_SYSTEM_BUILD); : > $(FEC_SYSTEM_RESULTS); \
                     FEC_SYSTEM_STEP_NAME=$(1) FEC_SYSTEM_STEP_LABELS="$(3)" && exit $$status
 
 fec-test-system:
-	@$(call FEC_SYSTEM_STEP,fec-test-system,$(FEC_SYSTEM_SIM_TARGETS),$(FEC_SYSTEM_SIM_LABELS))
+	@$(call FEC_SYSTEM_STEP,fec-test-system,$(FEC_SYSTEM_UNKNOWN_TARGETS) $(FEC_SYSTEM_SIM_TARGETS),$\
+	  $(FEC_SYSTEM_UNKNOWN_LABELS) $(FEC_SYSTEM_SIM_LABELS))
 
 fec-test-system-unknown:
 	@$(call FEC_SYSTEM_STEP,fec-test-system-unknown,$(FEC_SYSTEM_UNKNOWN_TARGETS),$\
