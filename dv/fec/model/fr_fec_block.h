@@ -285,6 +285,7 @@ typedef struct {
   long pair_index;
   long tx_base;
   int run_length;
+  int read_slack;
 
   /* Resume guards */
   long guard_first, guard_last;
@@ -316,6 +317,9 @@ typedef struct {
   int undecidable;
   long skew_errors;
   long align_losses;
+  long attempts;
+  long attempt_drops;
+  long drop_clock;
 } fec_model_t;
 
 /* ----------------------------------------------------------------------------

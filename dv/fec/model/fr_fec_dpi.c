@@ -179,6 +179,16 @@ int fec_model_get(void *model, const char *key, int index) {
   if (!strcmp(key, "aligned_edge")) return (int)m->aligned_edge;
   if (!strcmp(key, "skew_errors")) return (int)m->skew_errors;
   if (!strcmp(key, "align_losses")) return (int)m->align_losses;
+  if (!strcmp(key, "align_state")) return m->align_state;
+  if (!strcmp(key, "attempts")) return (int)m->attempts;
+  if (!strcmp(key, "attempt_drops")) return (int)m->attempt_drops;
+  if (!strcmp(key, "attempt_start")) return (int)m->attempt_start;
+  if (!strcmp(key, "drop_clock")) return (int)m->drop_clock;
+  if (!strcmp(key, "next_check")) {
+    const fec_lane_t *l = &m->lane[lane];
+    if (l->state == LOCK_SEARCH) return -1;
+    return (int)(m->edge + l->expected / FEC_WORD_BITS + 1 - (l->accepted - 1));
+  }
   if (!strcmp(key, "state")) return m->lane[lane].state;
   if (!strcmp(key, "lane_number")) return m->lane[lane].lane_number;
   if (!strcmp(key, "skew")) return m->skew[lane];

@@ -411,6 +411,7 @@ static void succeed(fec_model_t *m) {
   m->gathered = 0;
   m->pair_index = 0;
   m->run_length = 0;
+  m->read_slack = LANE_GUARD;
   m->speculate_until = -1;
 }
 
@@ -419,6 +420,17 @@ static void succeed(fec_model_t *m) {
 static void attempt_timeout(fec_model_t *m) {
   if (m->align_state == ALIGN_ATTEMPT && m->edge >= m->attempt_start + m->skew_words) {
     skew_error(m);
+  }
+}
+
+/* A lane that leaves lock drops the attempt. The block may see the state
+ * change up to the guard later than its tags, so an unlock that close to the
+ * end of the window could also end as a skew error. */
+static void attempt_left(fec_model_t *m) {
+  m->attempt_drops++;
+  m->drop_clock = m->edge - m->attempt_start;
+  if (m->edge + LANE_GUARD >= m->attempt_start + m->skew_words) {
+    undecidable(m, "a lane left lock near the end of an attempt");
   }
 }
 
@@ -434,7 +446,7 @@ static void align_step(fec_model_t *m) {
 
   if (m->align_state == ALIGN_ALIGNED) return;
   if (!complete) {
-    if (m->align_state == ALIGN_ATTEMPT) undecidable(m, "a lane left lock during an attempt");
+    if (m->align_state == ALIGN_ATTEMPT) attempt_left(m);
     m->align_state = ALIGN_WAIT;
     if (tagged) m->last_wait_tag_edge = m->edge;
     return;
@@ -455,6 +467,7 @@ static void align_step(fec_model_t *m) {
       undecidable(m, "a tag arrived inside the guard of the lane map completing");
     }
     m->align_state = ALIGN_ATTEMPT;
+    m->attempts++;
     m->attempt_start = m->edge;
     m->attempt_lanes = 0;
     m->attempt_count = -1;
@@ -545,8 +558,14 @@ static void read_step(fec_model_t *m) {
     m->gathered = 0;
     return;
   }
+  /* The block may start reading up to the guard later than the model, and
+   * it makes up one clock of that at every clock at which the model has to
+   * wait for a word */
   for (int p = 0; p < m->lanes; p++) {
-    if (m->lane[p].accepted <= m->read_base[p] + m->reads + 1) return;
+    if (m->lane[p].accepted <= m->read_base[p] + m->reads + 1) {
+      if (m->read_slack > 0) m->read_slack--;
+      return;
+    }
   }
   for (int p = 0; p < m->lanes; p++) {
     uint64_t limbs[2 * FEC_WORD_LIMBS + 1];
@@ -597,7 +616,7 @@ static void lane_accept(fec_model_t *m, int p, const uint64_t *bits, long stream
       for (int q = 0; q < m->lanes; q++) m->lane[q].near_overflow = 0;
       end_alignment(m, 1, m->edge - 2 * LANE_GUARD, m->edge + LANE_GUARD, m->edge - LANE_GUARD,
                     m->edge + LANE_GUARD);
-    } else if (held >= FEC_FIFO_DEPTH - LANE_GUARD) {
+    } else if (held >= FEC_FIFO_DEPTH - m->read_slack) {
       lane->near_overflow = 1;
     }
   }
@@ -620,8 +639,9 @@ static uint32_t lane_status_value(const fec_model_t *m, int p, uint32_t *unknown
   return (uint32_t)lane->state | number << 8 | (uint32_t)(m->skew[p] & 0x7F) << 16;
 }
 
-/* The block reads later than the model by up to the guard, so a FIFO that
- * peaks inside the guard below overflow may or may not overflow there */
+/* The block reads later than the model by up to its read slack, so a FIFO
+ * that peaks inside the slack below overflow may or may not overflow there.
+ * The FIFO is measured as the next write would find it. */
 static void overflow_guard(fec_model_t *m) {
   for (int p = 0; p < m->lanes; p++) {
     fec_lane_t *lane = &m->lane[p];
@@ -631,8 +651,8 @@ static void overflow_guard(fec_model_t *m) {
       lane->near_overflow = 0;
       continue;
     }
-    held = lane->accepted - 1 - (m->read_base[p] + m->reads);
-    if (held < FEC_FIFO_DEPTH - LANE_GUARD) {
+    held = lane->accepted - (m->read_base[p] + m->reads);
+    if (held < FEC_FIFO_DEPTH - m->read_slack) {
       lane->near_overflow = 0;
       undecidable(m, "a lane FIFO peaks inside the guard of overflow");
     }
@@ -753,6 +773,14 @@ static void restart(fec_model_t *m) {
     }
   }
   take_settings(m);
+  if (m->align_state == ALIGN_ATTEMPT) {
+    m->attempt_drops++;
+    m->drop_clock = m->edge - m->attempt_start;
+  }
+
+  /* The block's own tags may still be on their way, in which case it never
+   * aligned and keeps the skews of the alignment before */
+  if (m->align_state == ALIGN_ALIGNED && m->edge - m->aligned_edge <= LANE_GUARD) m->skew_known = 0;
   if (m->align_state == ALIGN_ALIGNED) {
     end_alignment(m, 0, m->edge - LANE_GUARD, m->edge + RESTART_GUARD, m->edge,
                   m->edge + RESTART_GUARD);
