@@ -424,12 +424,13 @@ static void attempt_timeout(fec_model_t *m) {
 }
 
 /* A lane that leaves lock drops the attempt. The block may see the state
- * change up to the guard later than its tags, so an unlock that close to the
- * end of the window could also end as a skew error. */
+ * change up to the tag limit later than its tags, so an unlock that close to
+ * the end of the window could also end as a skew error. */
 static void attempt_left(fec_model_t *m) {
+  long tag_limit = FEC_FIFO_DEPTH - m->skew_words - 2;
   m->attempt_drops++;
   m->drop_clock = m->edge - m->attempt_start;
-  if (m->edge + LANE_GUARD >= m->attempt_start + m->skew_words) {
+  if (m->edge + tag_limit >= m->attempt_start + m->skew_words) {
     undecidable(m, "a lane left lock near the end of an attempt");
   }
 }
