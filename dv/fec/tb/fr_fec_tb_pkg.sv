@@ -120,6 +120,9 @@ package fr_fec_tb_pkg;
   localparam int DP_RESET_GUARD = 4;
   localparam int LATENCY_LIMIT = DECODE_LATENCY + 2 * LANE_GUARD;
 
+  // Longest time from the word that completes a marker window to its tag
+  localparam int TAG_LIMIT = FIFO_DEPTH - SKEW_WORDS - 2;
+
   // ==========================================================================
   // Register map
   // ==========================================================================

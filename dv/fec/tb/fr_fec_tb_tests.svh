@@ -5,6 +5,7 @@
 
 class fr_fec_tb_tests extends fr_fec_tb_env;
   int physical[LANES];
+  int none    [$];
 
   function new(string test_name, int unsigned seed);
     super.new(test_name, seed);
@@ -861,6 +862,416 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   endtask
 
   // ==========================================================================
+  // Alignment protocol cases
+  // ==========================================================================
+  function int logical_of(int p);
+    for (int l = 0; l < LANES; l++) if (physical[l] == p) return l;
+    return -1;
+  endfunction
+
+  // Random lane order with the given skews in words. With common_bits every
+  // lane has the same bit offset, so the skews in clocks are exactly those
+  // in words.
+  function void place_lanes(int words[LANES], bit common_bits);
+    int order[$];
+    int bits;
+    for (int l = 0; l < LANES; l++) order.push_back(l);
+    rng.shuffle(order);
+    bits = rng.range(0, LANE_BITS - 1);
+    foreach (order[p]) begin
+      model_set("perm", p, order[p]);
+      physical[order[p]] = p;
+      set_skew(p, words[p], common_bits ? bits : rng.range(0, LANE_BITS - 1));
+    end
+  endfunction
+
+  // The first lane at 0 words and the last at the given words, the others
+  // drawn from [low, high] outside every listed window [c, c + width]
+  function void spread_lanes(int lead, int last, int last_words, int low, int high,
+                             int avoid[$], int width, bit common_bits);
+    int words[LANES];
+    for (int p = 0; p < LANES; p++) begin
+      if (p == lead) words[p] = 0;
+      else if (p == last) words[p] = last_words;
+      else begin
+        bit clear;
+        do begin
+          words[p] = rng.range(low, high);
+          clear = 1'b1;
+          foreach (avoid[i]) if (words[p] >= avoid[i] && words[p] <= avoid[i] + width) clear = 1'b0;
+        end while (!clear);
+      end
+    end
+    place_lanes(words, common_bits);
+  endfunction
+
+  function void pick_two(output int lead, output int last);
+    lead = rng.range(0, LANES - 1);
+    last = (lead + 1 + rng.range(0, LANES - 2)) % LANES;
+  endfunction
+
+  // Waits until the model has every lane locked and no attempt open, and
+  // gives the edges of the next marker checks of the first and last lanes
+  task wait_locked(output int first_check, output int last_check);
+    int waited;
+    waited      = 0;
+    first_check = -1;
+    last_check  = -1;
+    forever begin
+      bit locked;
+      locked = 1'b1;
+      for (int p = 0; p < LANES; p++) if (model_get("state", p) != 2) locked = 1'b0;
+      if (locked && model_get("align_state") == 1) break;
+      @(cycle_done);
+      if (++waited > 8 * period_words() + 400) begin
+        fail($sformatf("lanes not locked after %0d clocks", waited));
+        return;
+      end
+    end
+    first_check = 1 << 30;
+    last_check  = 0;
+    for (int p = 0; p < LANES; p++) begin
+      int check;
+      check = model_get("next_check", p);
+      if (check < first_check) first_check = check;
+      if (check > last_check) last_check = check;
+    end
+  endtask
+
+  // Pairs presented from the given one on follow the transmitted stream
+  // from the marker pair of the given instance
+  function void require_stream(int first, int marker_index);
+    checks++;
+    for (int i = first; i < board.tx_seen.size(); i++) begin
+      if (board.tx_seen[i] != marker_pair(marker_index) + i - first) begin
+        fail($sformatf("pair %0d presented carries transmitted pair %0d, expected %0d", i,
+                       board.tx_seen[i], marker_pair(marker_index) + i - first));
+        return;
+      end
+    end
+  endfunction
+
+  task require_counter(addr_t addr, int expected, string name);
+    data_t value;
+    read_counter(addr, value);
+    require(value == data_t'(expected), $sformatf("%s reads %0d, expected %0d", name, value,
+                                                  expected));
+  endtask
+
+  // The leading lane sends no valid lane number in its first marker, so it
+  // locks a period after the others. The others' tags then open an attempt
+  // that ends in one skew error, and the leading lane's next marker aligns.
+  task test_late_leader();
+    int lead;
+    int last;
+    pick_two(lead, last);
+    spread_lanes(lead, last, rng.range(LANE_GUARD + 8, SKEW_WORDS - 1), LANE_GUARD + 8,
+                 SKEW_WORDS - 1, none, 0, 1'b0);
+    model_add("label", logical_of(lead), LANES + rng.range(0, 200), marker_pair(1));
+    start(settings);
+    align_and_pairs(30);
+    final_checks();
+    require(model_get("skew_errors") == 1 && model_get("alignments") == 1, $sformatf(
+            "model has %0d skew errors and %0d alignments", model_get("skew_errors"),
+            model_get("alignments")));
+    require_counter(CNT_SKEW_ERR, 1, "CNT_SKEW_ERR");
+    require_counter(CNT_ALIGN_LOSS, 0, "CNT_ALIGN_LOSS");
+    require_stream(0, 4);
+    pass(30);
+  endtask
+
+  // Restarts land a few clocks after the last lane's marker check of an
+  // attempt, while the block can still have every tag on its way. None of
+  // those tags may be used after the restart.
+  task test_stale_tags();
+    int leads[3];
+    int words[LANES];
+    if (seed % 2) leads = '{1, 4, 9};
+    else leads = '{2, 6, 14};
+    for (int p = 0; p < LANES; p++) words[p] = rng.range(0, 5);
+    place_lanes(words, 1'b0);
+    start(settings);
+    foreach (leads[i]) begin
+      int first_check;
+      int last_check;
+      fr_fec_tb_apb_item item;
+      wait_locked(first_check, last_check);
+      if (failures > 0) break;
+      item = post_at(last_check + leads[i], CTRL, (ctrl_shadow & ~CTRL_DP_RESET) | CTRL_RESTART);
+      finish(item);
+      require(model_get("aligned_edge") == last_check && model_get("aligned") == 0, $sformatf(
+              "RESTART at edge %0d: model aligned at %0d, last marker checked at %0d",
+              item.edge_landed, model_get("aligned_edge"), last_check));
+    end
+    align_and_pairs(20);
+    final_checks();
+    require(model_get("skew_errors") == 0 && model_get("align_losses") == 0, $sformatf(
+            "model has %0d skew errors and %0d alignment losses", model_get("skew_errors"),
+            model_get("align_losses")));
+    require_counter(CNT_SKEW_ERR, 0, "CNT_SKEW_ERR");
+    require_counter(CNT_ALIGN_LOSS, 0, "CNT_ALIGN_LOSS");
+    pass(20);
+  endtask
+
+  // The last lane is a marker period less or more the given clocks behind
+  // the first, so its tag meets the first lane's tag of the next marker,
+  // which carries another count. Every attempt fails and none aligns.
+  task test_skew_near_marker();
+    int lead;
+    int last;
+    int distance;
+    distance = LANE_GUARD + 6;
+    pick_two(lead, last);
+    spread_lanes(lead, last, period_words() + (seed % 2 ? -distance : distance), 0, 5, none, 0,
+                 1'b0);
+    start(settings);
+    run_for(7 * period_words());
+    check_status();
+    final_checks();
+    require(model_get("skew_errors") >= 4, $sformatf("%0d skew errors", model_get("skew_errors")));
+    require(model_get("alignments") == 0 && board.pairs == 0, "aligned across a marker period");
+    pass(0);
+  endtask
+
+  // The last lane exactly SKEW_WORDS behind the first. The other lanes stall
+  // together and the last lane then stalls as long, so no lane ever falls
+  // more than SKEW_WORDS behind another.
+  task test_fifo_bound();
+    int lead;
+    int last;
+    pick_two(lead, last);
+    spread_lanes(lead, last, SKEW_WORDS, 1, SKEW_WORDS - 1, none, 0, 1'b1);
+    start(settings);
+    align_and_pairs(4);
+    require(model_get("skew", last) == SKEW_WORDS, $sformatf("model gives the last lane a skew of %0d",
+                                                             model_get("skew", last)));
+    check_status();
+    repeat (6) begin
+      int stall;
+      int relative;
+      stall    = rng.range(1, 20);
+      relative = edge_count + 2 - model_get("start_edge");
+      for (int p = 0; p < LANES; p++) if (p != last) model_add("stall", p, relative, stall);
+      cycles(stall + rng.range(4, 40));
+      relative = edge_count + 2 - model_get("start_edge");
+      model_add("stall", last, relative, stall);
+      cycles(stall + rng.range(4, 40));
+    end
+    wait_pairs(board.pairs + 20, 2000);
+    final_checks();
+    require(model_get("align_losses") == 0 && model_get("alignments") == 1,
+            "alignment lost with every lane within SKEW_WORDS");
+    require_counter(CNT_ALIGN_LOSS, 0, "CNT_ALIGN_LOSS");
+    pass(30);
+  endtask
+
+  // The last lane, SKEW_WORDS behind, drops one word at a time until the
+  // first lane's FIFO overflows. The last gaps are placed where no marker is
+  // near, because the end of alignment may act anywhere in its guard, and
+  // STATUS is read a guard after each of them, so that an overflow one gap
+  // early or late is seen.
+  task test_fifo_overflow();
+    int lead;
+    int last;
+    int gaps;
+    int relative;
+    data_t value;
+    pick_two(lead, last);
+    spread_lanes(lead, last, SKEW_WORDS, 1, SKEW_WORDS - 1, none, 0, 1'b1);
+    start(settings);
+    align_and_pairs(4);
+    gaps = 0;
+    while (model_get("align_losses") == 0 && gaps < 64 && failures == 0) begin
+      bit near;
+      bit clear;
+      int held;
+      held = 0;
+      for (int p = 0; p < LANES; p++) if (model_get("held", p) > held) held = model_get("held", p);
+      near  = held >= FIFO_DEPTH - 8;
+      clear = !near || fec_model_quiet(model, LANE_GUARD + 8) != 0;
+      for (int p = 0; p < LANES; p++)
+      if (near && edge_count - model_get("marked_edge", p) <= LANE_GUARD + 4) clear = 1'b0;
+      if (!clear) begin
+        @(cycle_done);
+        continue;
+      end
+      relative = edge_count + 2 - model_get("start_edge");
+      model_add("stall", last, relative, 1);
+      gaps++;
+      if (near) begin
+        cycles(LANE_GUARD + 4);
+        read(STATUS, value);
+      end else begin
+        cycles(6);
+      end
+    end
+    note($sformatf("FIFO overflow after %0d gaps on the last lane", gaps));
+    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses after %0d gaps",
+                                                      model_get("align_losses"), gaps));
+
+    // The other lanes stall as long, which brings the skew back to SKEW_WORDS
+    cycles(2 * LANE_GUARD);
+    relative = edge_count + 2 - model_get("start_edge");
+    for (int p = 0; p < LANES; p++) if (p != last) model_add("stall", p, relative, gaps);
+    while (model_get("alignments") < 2) begin
+      @(cycle_done);
+      if (edge_count > 40 * period_words() + 2000) break;
+    end
+    require(model_get("alignments") >= 2, "no second alignment after the overflow");
+    wait_pairs(board.pairs + 20, 2000);
+    final_checks();
+    require(model_get("align_losses") == 1, $sformatf("%0d alignment losses",
+                                                      model_get("align_losses")));
+    require_counter(CNT_ALIGN_LOSS, 1, "CNT_ALIGN_LOSS");
+    pass(24);
+  endtask
+
+  // RESTART lands at several clocks of an open attempt, counted from its
+  // first tag. The first lane leads the others, which are bunched at the end
+  // of the window, so no marker falls in the guard after a restart. A restart
+  // that leaves the first lane's marker behind it makes that lane lock a
+  // period after the others, and its next attempt then ends in a skew error
+  // unless the next restart drops it.
+  task test_attempt_restart();
+    int clocks[4];
+    int avoid[$];
+    int lead;
+    int last;
+    if (seed % 2) clocks = '{0, 12, 40, 75};
+    else clocks = '{3, 25, 58, 82};
+    foreach (clocks[i]) avoid.push_back(clocks[i] + 1);
+    pick_two(lead, last);
+    spread_lanes(lead, last, SKEW_WORDS - 1, SKEW_WORDS - 4, SKEW_WORDS - 1, avoid, 8, 1'b1);
+    start(settings);
+    foreach (clocks[i]) begin
+      int first_check;
+      int last_check;
+      int drops_before;
+      fr_fec_tb_apb_item item;
+      wait_locked(first_check, last_check);
+      if (failures > 0) break;
+      drops_before = model_get("attempt_drops");
+      item = post_at(first_check + clocks[i], CTRL, (ctrl_shadow & ~CTRL_DP_RESET) | CTRL_RESTART);
+      finish(item);
+      if (clocks[i] > 0) begin
+        require(model_get("attempt_drops") == drops_before + 1 &&
+                    model_get("drop_clock") == clocks[i], $sformatf(
+                "RESTART at clock %0d: model dropped %0d attempts, at clock %0d", clocks[i],
+                model_get("attempt_drops") - drops_before, model_get("drop_clock")));
+      end
+    end
+    align_and_pairs(20);
+    final_checks();
+    require(model_get("alignments") == 1 && model_get("align_losses") == 0, $sformatf(
+            "model has %0d alignments and %0d alignment losses", model_get("alignments"),
+            model_get("align_losses")));
+    note($sformatf("%0d skew errors after %0d restarts", model_get("skew_errors"), $size(clocks)));
+    require_counter(CNT_SKEW_ERR, model_get("skew_errors"), "CNT_SKEW_ERR");
+    require_counter(CNT_ALIGN_LOSS, 0, "CNT_ALIGN_LOSS");
+    pass(20);
+  endtask
+
+  // With LOSS at 1 the last lane's marker of the first attempt is bad, so it
+  // leaves lock at the given clock of that attempt. It locks again three
+  // markers later and the attempt after that aligns.
+  task test_attempt_unlock();
+    fr_fec_tb_settings_t s;
+    int lead;
+    int last;
+    int clock;
+    s      = settings;
+    s.loss = 1;
+    clock  = seed % 2 ? LANE_GUARD + 6 : SKEW_WORDS - TAG_LIMIT - 2;
+    pick_two(lead, last);
+    spread_lanes(lead, last, clock, 0, clock - LANE_GUARD - 6, none, 0, 1'b1);
+    model_add("marker_bits", marker_pair(3), logical_of(last), s.tolerance + 1 + rng.range(0, 8));
+    start(s);
+    align_and_pairs(20);
+    final_checks();
+    require(model_get("attempt_drops") == 1 && model_get("drop_clock") == clock, $sformatf(
+            "model dropped %0d attempts, the last at clock %0d", model_get("attempt_drops"),
+            model_get("drop_clock")));
+    require(model_get("skew_errors") == 0 && model_get("alignments") == 1, $sformatf(
+            "model has %0d skew errors and %0d alignments", model_get("skew_errors"),
+            model_get("alignments")));
+    require_counter(CNT_SKEW_ERR, 0, "CNT_SKEW_ERR");
+    require_counter(CNT_LOCK_LOSS + addr_t'(4 * last), 1, "CNT_LOCK_LOSS of the last lane");
+    require_stream(0, 7);
+    pass(20);
+  endtask
+
+  // STATUS read every other edge around an alignment. A tag comes at most
+  // 30 clocks after the word that completes its marker window, so ALIGNED
+  // reads 0 up to the last lane's check and 1 from 31 edges after it.
+  task check_alignment_time(string what);
+    fr_fec_tb_apb_item items[$];
+    int first_check;
+    int last_check;
+    int aligned_edge;
+    int first_seen;
+    wait_locked(first_check, last_check);
+    if (failures > 0) return;
+    for (int e = first_check - 4; e <= last_check + TAG_LIMIT + 8; e += 2)
+    items.push_back(post(1'b0, STATUS, '0, 4'hF, e));
+    foreach (items[i]) finish(items[i]);
+    aligned_edge = model_get("aligned_edge");
+    require(model_get("aligned") == 1 && aligned_edge == last_check, $sformatf(
+            "%s: model aligned at edge %0d, last lane checked at %0d", what, aligned_edge,
+            last_check));
+    first_seen = -1;
+    foreach (items[i]) begin
+      bit aligned;
+      aligned = items[i].rdata[0];
+      if (aligned && first_seen < 0) first_seen = items[i].edge_landed;
+      if (items[i].edge_landed <= aligned_edge && aligned)
+        fail($sformatf("%s: STATUS.ALIGNED read 1 at edge %0d, the last marker checked at %0d",
+                       what, items[i].edge_landed, aligned_edge));
+      if (items[i].edge_landed > aligned_edge + TAG_LIMIT && !aligned)
+        fail($sformatf("%s: STATUS.ALIGNED read 0 at edge %0d, the last marker checked at %0d",
+                       what, items[i].edge_landed, aligned_edge));
+      checks++;
+    end
+    note($sformatf("%s: ALIGNED first read 1 at %0d edges after the last marker check", what,
+                   first_seen - aligned_edge));
+  endtask
+
+  // After a search command every lane shows search within the tag limit
+  task check_search_time();
+    fr_fec_tb_apb_item lanes_read[LANES];
+    fr_fec_tb_apb_item status_read;
+    fr_fec_tb_apb_item item;
+    int restart_edge;
+    wait_quiet(TAG_LIMIT + 2 * LANES + 12, 4000);
+    restart_edge = edge_count + 4;
+    item = post_at(restart_edge, CTRL, (ctrl_shadow & ~CTRL_DP_RESET) | CTRL_RESTART);
+    for (int p = 0; p < LANES; p++)
+    lanes_read[p] = post(1'b0, LANE_STATUS + addr_t'(4 * p), '0, 4'hF,
+                         restart_edge + TAG_LIMIT + 1 + 2 * p);
+    status_read = post(1'b0, STATUS, '0, 4'hF, restart_edge + TAG_LIMIT + 1 + 2 * LANES);
+    finish(status_read);
+    for (int p = 0; p < LANES; p++) begin
+      require(lanes_read[p].rdata[1:0] == 2'd0, $sformatf(
+              "LANE_STATUS[%0d] shows state %0d %0d edges after RESTART", p,
+              lanes_read[p].rdata[1:0], lanes_read[p].edge_landed - restart_edge));
+    end
+    require(status_read.rdata[0] == 1'b0, "STATUS.ALIGNED still 1 after RESTART");
+  endtask
+
+  task test_lock_latency();
+    int words[LANES];
+    for (int p = 0; p < LANES; p++) words[p] = rng.range(0, SKEW_WORDS - 1);
+    place_lanes(words, 1'b0);
+    start(settings);
+    check_alignment_time("first alignment");
+    wait_pairs(board.pairs + 4, 1000);
+    check_search_time();
+    check_alignment_time("after RESTART");
+    wait_pairs(board.pairs + 10, 1000);
+    final_checks();
+    pass(14);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run();
@@ -894,6 +1305,14 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       "fec_uncorrectable_run": test_uncorrectable_run();
       "fec_lane_map":          test_lane_map();
       "fec_overflow":          test_overflow();
+      "fec_late_leader":       test_late_leader();
+      "fec_stale_tags":        test_stale_tags();
+      "fec_skew_near_marker":  test_skew_near_marker();
+      "fec_fifo_bound":        test_fifo_bound();
+      "fec_fifo_overflow":     test_fifo_overflow();
+      "fec_attempt_restart":   test_attempt_restart();
+      "fec_attempt_unlock":    test_attempt_unlock();
+      "fec_lock_latency":      test_lock_latency();
       default: begin
         fail($sformatf("unknown test %s", test_name));
         pass(0);
