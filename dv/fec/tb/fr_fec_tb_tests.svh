@@ -1020,7 +1020,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     int lead;
     int last;
     int distance;
-    distance = LANE_GUARD + 6;
+    distance = LANE_GUARD + 12;
     pick_two(lead, last);
     spread_lanes(lead, last, period_words() + (seed % 2 ? -distance : distance), 0, 5, none, 0,
                  1'b0);
@@ -1235,13 +1235,37 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
                    first_seen - aligned_edge));
   endtask
 
-  // After a search command every lane shows search within the tag limit
+  // After a search command every lane shows search within the tag limit.
+  // The restart lands after every lane's marker of one round and well before
+  // the next, so that every lane finds the same marker in search and the
+  // next attempt aligns.
   task check_search_time();
     fr_fec_tb_apb_item lanes_read[LANES];
     fr_fec_tb_apb_item status_read;
     fr_fec_tb_apb_item item;
     int restart_edge;
-    wait_quiet(TAG_LIMIT + 2 * LANES + 12, 4000);
+    int waited;
+    waited = 0;
+    forever begin
+      int first_check;
+      int last_check;
+      first_check = 1 << 30;
+      last_check  = 0;
+      for (int p = 0; p < LANES; p++) begin
+        int check;
+        check = model_get("next_check", p);
+        if (check < first_check) first_check = check;
+        if (check > last_check) last_check = check;
+      end
+      if (first_check > edge_count + TAG_LIMIT + 2 * LANES + 16 &&
+          last_check - first_check <= SKEW_WORDS)
+        break;
+      @(cycle_done);
+      if (++waited > 2 * period_words()) begin
+        fail("no clock between two rounds of markers for RESTART");
+        return;
+      end
+    end
     restart_edge = edge_count + 4;
     item = post_at(restart_edge, CTRL, (ctrl_shadow & ~CTRL_DP_RESET) | CTRL_RESTART);
     for (int p = 0; p < LANES; p++)
