@@ -264,7 +264,10 @@ markers that are exactly ``P`` bits apart with consecutive counts.
 
 A lock must present each tag at most ``FIFO_DEPTH - SKEW_WORDS - 2`` (30)
 clocks after it accepts the word that completes the marker's window, and the
-lock's state must follow a search command within the same time. At the edge of
+lock's state must follow a search command, and each of its own changes,
+within the same time. A lane that leaves locked at clock ``c`` of an attempt
+therefore drops the attempt when ``c`` is at most ``SKEW_WORDS - 30``, and a
+later one can instead make it fail with a skew error. At the edge of
 the last tag, each FIFO then holds fewer than ``FIFO_DEPTH`` words from its
 tag's address, so its occupancy is known from the address alone.
 
@@ -293,7 +296,11 @@ keep being written.
 
 A lane word written into a FIFO that holds ``FIFO_DEPTH`` words from its read
 pointer is an overflow. The read pointer is the address of the next word to be
-read from the FIFO, so the word held for the window is not counted. Only the outcomes
+read from the FIFO, so the word held for the window is not counted. A word
+accepted at edge ``t`` is held from edge ``t`` and is checked against the read
+pointer as it stood before ``t``. With lanes ``S`` words apart at full rate the
+leading FIFO holds ``S + 1`` words from its read pointer, so
+``FIFO_DEPTH - S - 1`` valid gaps on the last lane overflow it. Only the outcomes
 of pairs that arrive while the block is aligned count toward the uncorrectable
 run, and the run restarts from 0 at every alignment. Pairs that drain after an
 end cannot reach a new alignment, because the first tag after a search command
@@ -616,6 +623,11 @@ The behaviour in each case of the following table follows from sections 5 to
    * - Skew above ``SKEW_WORDS``, also by more than a marker period
      - A skew error is counted for every attempt and alignment is not
        declared, because the counts of a marker period apart differ
+   * - Skew within ``SKEW_WORDS`` of a whole number of 16 marker periods
+     - It looks like a small skew, because the marker count is modulo 16.
+       Alignment is declared on markers 16 instances apart, every pair is
+       uncorrectable, and alignment ends by the uncorrectable run unless
+       ``ALIGN.UNCORRECTABLE_RUN`` is 0
    * - Valid gaps on a lane
      - Absorbed by the FIFOs while no FIFO holds ``FIFO_DEPTH`` words from its
        read pointer
@@ -625,7 +637,10 @@ The behaviour in each case of the following table follows from sections 5 to
    * - The last lane to lock leads the others
      - One skew error is counted, and the next marker aligns (section 5.5)
    * - A lane leaves locked, or ``RESTART``, during an attempt
-     - The attempt is dropped without a skew error
+     - The attempt is dropped without a skew error (section 5.2 bounds the
+       clock of the unlock). After a ``RESTART``, the lanes whose marker came
+       before it lock a period after the others, so the next attempt can
+       fail with one skew error, as when the last lane to lock leads
    * - ``ALIGN.UNCORRECTABLE_RUN`` pairs in a row uncorrectable while aligned
      - One alignment loss is counted and alignment ends, and a pair with a
        correctable codeword restarts the run
