@@ -1,27 +1,13 @@
 # ============================================================================
 # synth.tcl
-# gatesyn synthesis of fr_top with a per-unit report
+# gatesyn synthesis of a block with a per-unit report
 # ============================================================================
 
 set start_ms [clock milliseconds]
 
-lassign $argv file_list sdc_file out_dir threads
-set liberty_files [lrange $argv 4 end]
-set top fr_top
-
-# Instance and module of each unit, in the order of the report
-set units {
-  u_regs       fr_regs
-  u_ingress    fr_ingress
-  u_ffe        fr_ffe
-  u_dfe        fr_dfe
-  u_decode     fr_decode
-  u_prbs_check fr_prbs_check
-  u_cdr        fr_cdr
-  u_mlse       fr_mlse
-  u_adapt      fr_adapt
-  u_hist       fr_hist
-}
+# The units are pairs of instance path and module, in the order of the report
+lassign $argv top units file_list sdc_file out_dir threads
+set liberty_files [lrange $argv 6 end]
 
 # ----------------------------------------------------------------------------
 # File list
@@ -70,7 +56,9 @@ read_rtl {*}$read_options $sources
 
 set unit_modules {}
 foreach {instance module} $units {
-  lappend unit_modules $module
+  if {[lsearch -exact $unit_modules $module] < 0} {
+    lappend unit_modules $module
+  }
 }
 set_keep_hierarchy $unit_modules
 
@@ -102,17 +90,33 @@ report_checks -path_count 20 > $out_dir/paths.txt
 # ----------------------------------------------------------------------------
 # Per-unit figures
 # ----------------------------------------------------------------------------
-# Each register endpoint counts for the unit that holds it. Registers of the
-# top level and the output ports count as the top level.
+# Each register endpoint counts for the unit whose instance path begins its
+# name. Registers of the top level and the output ports count as the top
+# level.
+proc owner_of {name units} {
+  foreach {instance module} $units {
+    if {[string first "$instance/" $name] == 0} {
+      return $instance
+    }
+  }
+  return {}
+}
+
 set worst_of [dict create]
 set worst_pin_of [dict create]
 foreach pin [all_registers -data_pins] {
   set name [get_full_name $pin]
-  set owner [lindex [split $name /] 0]
+  set owner [owner_of $name $units]
   set slack [get_property $pin slack_max]
   if {![dict exists $worst_of $owner] || $slack < [dict get $worst_of $owner]} {
     dict set worst_of $owner $slack
     dict set worst_pin_of $owner $name
+  }
+}
+foreach port [all_outputs] {
+  set slack [get_property $port slack_max]
+  if {![dict exists $worst_of {}] || $slack < [dict get $worst_of {}]} {
+    dict set worst_of {} $slack
   }
 }
 
@@ -123,12 +127,6 @@ foreach {instance module} $units {
     report_checks -to [get_pins [dict get $worst_pin_of $instance]] >> $out_dir/unit_paths.txt
   }
 }
-foreach port [all_outputs] {
-  set slack [get_property $port slack_max]
-  if {![dict exists $worst_of $top] || $slack < [dict get $worst_of $top]} {
-    dict set worst_of $top $slack
-  }
-}
 
 proc format_slack {slack} {
   if {$slack >= 1e29} {
@@ -137,52 +135,76 @@ proc format_slack {slack} {
   return [format %.0f $slack]
 }
 
-set unit_cells 0
+# Cells and macros of each unit, the rest being the top level
+set cells_of [dict create]
+set macros_of [dict create]
+set total_cells 0
+set total_macros 0
+foreach cell [get_cells *] {
+  set owner [owner_of [get_full_name $cell] $units]
+  dict incr cells_of $owner
+  incr total_cells
+  if {[get_property $cell is_macro]} {
+    dict incr macros_of $owner
+    incr total_macros
+  }
+}
+
+proc figure {table key} {
+  if {[dict exists $table $key]} {
+    return [dict get $table $key]
+  }
+  return 0
+}
+
 set rows {}
 foreach {instance module} $units {
-  set count [llength [get_cells $instance/*]]
-  incr unit_cells $count
   set worst 1e30
   if {[dict exists $worst_of $instance]} {
     set worst [dict get $worst_of $instance]
   }
-  lappend rows [list $module $count [format_slack $worst]]
+  lappend rows [list $module $instance [figure $cells_of $instance] [figure $macros_of $instance] \
+    [format_slack $worst]]
 }
-
-# Top-level glue: synchronizers, count delays and the output ports
-set total_cells [llength [get_cells *]]
 set glue_worst 1e30
-dict for {owner slack} $worst_of {
-  if {![dict exists $units $owner] && $slack < $glue_worst} {
-    set glue_worst $slack
-  }
+if {[dict exists $worst_of {}]} {
+  set glue_worst [dict get $worst_of {}]
 }
-lappend rows [list "$top glue" [expr {$total_cells - $unit_cells}] [format_slack $glue_worst]]
-lappend rows [list total $total_cells [format_slack [worst_slack -max]]]
+lappend rows [list "$top glue" - [figure $cells_of {}] [figure $macros_of {}] [format_slack $glue_worst]]
+lappend rows [list total - $total_cells $total_macros [format_slack [worst_slack -max]]]
 
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
+# The estimate lists paths module by module, so the worst is the least of all
 set estimate_slack unknown
+set estimate_module {}
+set module {}
 set handle [open $out_dir/estimate.txt r]
 foreach line [split [read $handle] "\n"] {
-  if {[regexp {slack (-?[0-9.]+)} $line -> value]} {
-    set estimate_slack [format %.0f $value]
-    break
+  regexp {^Module ([^:]+):} $line -> module
+  if {[regexp {^Path .*slack (-?[0-9.]+)$} $line -> value]} {
+    if {$estimate_slack eq "unknown" || $value < $estimate_slack} {
+      set estimate_slack $value
+      set estimate_module $module
+    }
   }
 }
 close $handle
+if {$estimate_slack ne "unknown"} {
+  set estimate_slack "[format %.0f $estimate_slack] ps in $estimate_module"
+}
 
 set seconds [expr {([clock milliseconds] - $start_ms) / 1000.0}]
 
 set handle [open $out_dir/report.txt w]
 puts $handle "Synthesis of $top ([join $defines {, }]), ASAP7 RVT slow corner, $threads threads"
 puts $handle ""
-puts $handle [format "%-18s %10s %18s" Unit Cells "Worst slack (ps)"]
+puts $handle [format "%-18s %-26s %10s %7s %18s" Unit Instance Cells Macros "Worst slack (ps)"]
 foreach row $rows {
-  puts $handle [format "%-18s %10d %18s" {*}$row]
+  puts $handle [format "%-18s %-26s %10d %7d %18s" {*}$row]
 }
 puts $handle ""
-puts $handle "Worst slack by the layout estimate: $estimate_slack ps"
+puts $handle "Worst slack by the layout estimate: $estimate_slack"
 puts $handle [format "Synthesis time: %.0f s" $seconds]
 close $handle

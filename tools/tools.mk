@@ -21,8 +21,11 @@ ELAB = gatesyn lint --top $(TOP) --rules chip --no-latches --portable \
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-# $(call SYNTH,FILE_LIST,SDC,OUT_DIR)
-SYNTH = gatesyn tools/synth.tcl $(1) $(2) $(3) $(JOBS) $(SLOW_LIBERTY)
+# $(call SYNTH,TOP,UNITS,FILE_LIST,SDC,OUT_DIR)
+# UNITS holds the instance path and module of each unit of the report, in
+# pairs. It goes over as one argument, quoted because of the brackets of
+# generate blocks.
+SYNTH = gatesyn tools/synth.tcl $(1) '$(strip $(2))' $(3) $(4) $(5) $(JOBS) $(SLOW_LIBERTY)
 
 # ----------------------------------------------------------------------------
 # Place and route
