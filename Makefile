@@ -507,9 +507,14 @@ formal:
 SYNTH_SIZE ?= 128
 SYNTH_DIR  := $(BUILD)/synth/$(SYNTH_SIZE)
 
+# Units of the report, as instance and module
+SYNTH_UNITS := u_regs fr_regs u_ingress fr_ingress u_ffe fr_ffe \
+               u_dfe fr_dfe u_decode fr_decode u_prbs_check fr_prbs_check \
+               u_cdr fr_cdr u_mlse fr_mlse u_adapt fr_adapt u_hist fr_hist
+
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@if ! $(call SYNTH,$(call RTL_LIST,$(SYNTH_SIZE)),$(SDC),$(SYNTH_DIR)) \
+	@if ! $(call SYNTH,$(TOP),$(SYNTH_UNITS),$(call RTL_LIST,$(SYNTH_SIZE)),$(SDC),$(SYNTH_DIR)) \
 	    > $(SYNTH_DIR)/synth.log 2>&1; then \
 	  tail -30 $(SYNTH_DIR)/synth.log; \
 	  exit 1; \
