@@ -25,12 +25,20 @@ while arguments and arguments[0] in options:
 merged, results, data_dir, exclusions, builds = arguments[:5]
 builds, rtl_lists, errors = builds.split(), arguments[5:], []
 
-# Every passed run of a measured build must have left its data
+# A run's data file is its label with / and : as _, and the run belongs to the
+# build whose name begins that file name (unit_slip16 for unit/slip16:1).
+# Every passed run of a measured build must have left its data, and every
+# measured build must have such a run.
+measured = set()
 for label, result in (line.split()[:2] for line in open(results) if line.strip()):
-    build = label.split("/")[0] if label.startswith("tb") else label.split(":")[0].replace("/", "_")
-    data = os.path.join(data_dir, label.replace("/", "_").replace(":", "_") + ".dat")
-    if build in builds and result == "pass" and not os.path.exists(data):
-        errors.append(f"no coverage data from {label}")
+    stem = label.replace("/", "_").replace(":", "_")
+    build = next((b for b in builds if stem == b or stem.startswith(b + "_")), None)
+    if build and result == "pass":
+        if os.path.exists(os.path.join(data_dir, stem + ".dat")):
+            measured.add(build)
+        else:
+            errors.append(f"no coverage data from {label}")
+errors += [f"no passed run of {build} left coverage data" for build in builds if build not in measured]
 
 # RTL files of both builds
 rtl = sorted({line.strip() for name in rtl_lists for line in open(name)
