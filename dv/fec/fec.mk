@@ -67,11 +67,41 @@ FEC_STEP_RESULTS := $(FEC_STEP_DIR)/results
 
 FEC_STEP_RUN = mkdir -p $(FEC_STEP_DIR); \
           log=$(FEC_STEP_DIR)/$(subst /,_,$(subst :,_,$(1))).log; \
+          start=$$(date +%s); \
           if $(3) > $$log 2>&1 && grep -q '^$(2)' $$log; then \
-            echo "$(1) pass" >> $(FEC_STEP_RESULTS); echo "  $(1) pass"; \
+            echo "$(1) pass" >> $(FEC_STEP_RESULTS); \
+            printf '  %-36s %-4s %5d s\n' "$(1)" pass $$(( $$(date +%s) - start )); \
           else \
             echo "$(1) fail" >> $(FEC_STEP_RESULTS); echo "  $(1) FAILED, see $$log"; exit 1; \
           fi
+
+# $(call FEC_STEP_START,PREFIX): drops the results of an earlier run of a
+# step, whose labels begin with PREFIX
+FEC_STEP_START = mkdir -p $(FEC_STEP_DIR) $(FEC_COVER_DATA); touch $(FEC_STEP_RESULTS); \
+                 sed -i '\|^$(1)|d' $(FEC_STEP_RESULTS)
+
+# $(call FEC_STEP_SUMMARY,NAME,LABELS): fails unless every label passed
+FEC_STEP_SUMMARY = passed=0; failed=0; \
+                   for label in $(2); do \
+                     if grep -qx "$$label pass" $(FEC_STEP_RESULTS); then passed=$$((passed + 1)); \
+                     else failed=$$((failed + 1)); echo "FAILED: $$label"; fi; \
+                   done; \
+                   echo "$(1): $$passed passed, $$failed failed"; \
+                   [ $$passed -gt 0 ] && [ $$failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Coverage data
+# ----------------------------------------------------------------------------
+# The benches of FEC_COVER_BUILDS are compiled with FEC_COVER_OPTS, and each
+# of their runs writes its data to FEC_COVER_DATA under its own label, with
+# / and : written as _ (tb4_fec_smoke_1.dat for tb4/fec_smoke:1).
+FEC_COVER_DATA   := $(FEC_BUILD)/coverage
+FEC_COVER_BUILDS := tb4 tb2 fec_unit_lanes4 fec_unit_lanes2 unit_regs4 unit_regs2 \
+                    unit_core_smoke4 unit_core_smoke2 unit_lock4 unit_lock2 \
+                    unit_gearbox4 unit_gearbox2 unit_deskew
+FEC_COVER_OPTS    = $(if $(filter $(1),$(FEC_COVER_BUILDS)),--coverage-line --coverage-user \
+                      dv/fec/cover/fr_fec_cover.vlt)
+FEC_COVER_RUN     = +verilator+coverage+file+$(FEC_COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
 -include dv/fec/tb/tests.mk
 -include dv/fec/unit/unit.mk
@@ -100,7 +130,10 @@ FEC_SEQUENCE = status=0; \
                if [ -z "$(strip $(2))" ]; then echo "error: no FEC $(1) to run" >&2; status=1; fi; \
                exit $$status
 
+# The data and results of an earlier run go first, so that the coverage
+# step reads this run alone
 fec-test:
+	@rm -rf $(FEC_COVER_DATA) $(FEC_STEP_DIR); mkdir -p $(FEC_COVER_DATA)
 	@$(call FEC_SEQUENCE,tests,$(FEC_TEST_STEPS))
 
 fec-coverage:

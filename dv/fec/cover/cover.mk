@@ -5,13 +5,8 @@
 
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Every run of make fec-test in a coverage build writes its own data file to
-# FEC_COVER_DATA, named by its label with / and : as _ (tb4_fec_smoke_1.dat
-# for tb4/fec_smoke:1). A passed run of a build in FEC_COVER_BUILDS must have
-# left its file. The results of every FEC step are read from
-# FEC_COVER_RESULTS.
-FEC_COVER_DATA    ?= $(FEC_BUILD)/coverage
-FEC_COVER_BUILDS  ?= tb4 tb2 unit_regs4 unit_regs2
+# A passed run of a build in FEC_COVER_BUILDS must have left its data file,
+# and the results of every FEC step are read from FEC_COVER_RESULTS.
 FEC_COVER_RESULTS  = $(FEC_RESULTS) $(FEC_UNIT_RESULTS) $(FEC_SMOKE_RESULTS) $(FEC_STEP_RESULTS)
 FEC_COVER_OUT     := $(FEC_BUILD)/cover
 FEC_COVER_EXCLUDE := dv/fec/cover/exclusions

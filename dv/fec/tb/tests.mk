@@ -47,21 +47,28 @@ $(FEC_SELFTEST): dv/fec/model/fr_fec_selftest.c $(FEC_MODEL_LIB)
 # Four lanes from the product list and two from the small one. A third
 # bench takes the small list with every counter narrowed to 8 bits, so that
 # the saturation test reaches the maximum of each in a short run. It runs
-# only that test, so it is compiled without optimization.
+# only that test, so it is compiled without optimization. The two-lane runs
+# take a few seconds each, so that bench is compiled at -O1, and only the
+# four-lane bench, which makes nearly all the runs, gets -O2.
 FEC_TB_SIZES   := 4 2 2s
 FEC_RTL_2s      = $(FEC_RTL_2)
 FEC_DEFINES_2s := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
 FEC_OPT        ?= -O2
 FEC_OPT_4      := $(FEC_OPT)
-FEC_OPT_2      := $(FEC_OPT)
+FEC_OPT_2      := -O1
 FEC_OPT_2s     := -O0
+
+# Verilator's runtime library is compiled again in every build. Every FEC
+# bench compiles it with the same flags as the receiver's benches, so that
+# the compiler cache serves all but the first.
+FEC_OPT_GLOBAL := -O1
 
 FEC_VERILATE = $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal \
                --x-assign unique --x-initial unique --top-module fr_fec_tb \
-               -Mdir $(FEC_BUILD)/tb$(1) -o Vtb $(FEC_DEFINES_$(1)) \
+               -Mdir $(FEC_BUILD)/tb$(1) -o Vtb $(FEC_DEFINES_$(1)) $(call FEC_COVER_OPTS,tb$(1)) \
                -f $(FEC_RTL_$(1)) $(FEC_MACROS) -f $(FEC_TB_LIST) \
                $(abspath $(FEC_MODEL_LIB)) -LDFLAGS -lm \
-               -MAKEFLAGS OPT_FAST=$(FEC_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(FEC_OPT_$(1))
+               -MAKEFLAGS OPT_FAST=$(FEC_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(FEC_OPT_GLOBAL)
 
 FEC_BINARY = $(FEC_BUILD)/tb$(1)/Vtb
 FEC_STAMP  = $(FEC_TEST_DIR)/tb$(1).built
@@ -130,7 +137,8 @@ fec-run/tb$(1)/$(subst :,.,$(2)): $(call FEC_STAMP,$(1))
 	@$$(FEC_RECORD); record tb$(1)/$(2) \
 	  "TEST PASSED $(call fec_word_test,$(2)) $(call fec_word_seed,$(2))" \
 	  $(call FEC_BINARY,$(1)) +test=$(call fec_word_test,$(2)) +seed=$(call fec_word_seed,$(2)) \
-	  +verilator+seed+$(call fec_word_seed,$(2)) +verilator+rand+reset+2
+	  +verilator+seed+$(call fec_word_seed,$(2)) +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,tb$(1)/$(2))
 FEC_LABELS += tb$(1)/$(2)
 FEC_RUN_TARGETS += fec-run/tb$(1)/$(subst :,.,$(2))
 endef
@@ -165,7 +173,7 @@ FEC_TEST_STEPS += fec-test-top
 
 # Both builds first, then every run, at most FEC_JOBS at a time
 fec-test-top:
-	@rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR); : > $(FEC_RESULTS)
+	@rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR) $(FEC_COVER_DATA); : > $(FEC_RESULTS)
 	@$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) -k -j $(FEC_JOBS) fec-test-top-runs; \
 	status=$$?; \
 	$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) fec-test-top-summary && exit $$status

@@ -15,7 +15,6 @@ FEC_UNIT_DIR     := build/fec/unit_decoder
 FEC_UNIT_RESULTS := $(FEC_UNIT_DIR)/results
 FEC_UNIT_LOGS    := $(FEC_UNIT_DIR)/logs
 FEC_UNIT_STAMPS  := $(FEC_UNIT_DIR)/stamps
-FEC_COVER_DATA   ?= build/fec/coverage
 FEC_UNIT_JOBS    ?= $(or $(JOBS),2)
 
 # The two builds run side by side and share the jobs. The code that runs once
@@ -63,7 +62,7 @@ fec_unit_stamp  = $(FEC_UNIT_STAMPS)/lanes$(1).built
 
 FEC_UNIT_VERILATOR = $(VERILATOR) --binary --timing --assert -j $(FEC_UNIT_BUILD_JOBS) \
                      -Wno-fatal --x-assign unique --x-initial unique \
-                     --coverage-line --coverage-user \
+                     $(call FEC_COVER_OPTS,fec_unit_lanes$(1)) \
                      +define+FR_FEC_LANES=$(1) --top-module tb_fec_decoder \
                      -Mdir $(call fec_unit_build,$(1)) -o Vtb_fec_decoder \
                      -f $(FEC_UNIT_LIST) $(abspath $(FEC_UNIT_REF_LIB)) \
@@ -120,8 +119,7 @@ $(foreach size,$(FEC_UNIT_SIZES),$(foreach test,$(FEC_UNIT_TESTS),$(foreach seed
   $(eval $(call FEC_UNIT_RULE,fec_unit/lanes$(size)/$(test):$(seed),$(call fec_unit_stamp,$(size)),\
     PASS tb_fec_decoder $(test) seed $(seed),\
     $(call fec_unit_binary,$(size)) +test=$(test) +seed=$(seed) +verilator+seed+$(seed) \
-    +verilator+rand+reset+2 \
-    +verilator+coverage+file+$(FEC_COVER_DATA)/unit_decoder_lanes$(size)_$(test)_$(seed).dat)))))
+    +verilator+rand+reset+2 $(call FEC_COVER_RUN,fec_unit/lanes$(size)/$(test):$(seed)))))))
 
 # The simulator, in four states at four lanes
 $(eval $(call FEC_UNIT_RULE,fec_unit/sim/$(FEC_UNIT_SIM_RUN),,\
@@ -139,7 +137,7 @@ FEC_TEST_STEPS += fec-test-unit
         $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
 
 fec-test-unit:
-	@rm -rf $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA)/unit_decoder_*.dat
+	@rm -rf $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA)/fec_unit_*.dat
 	@mkdir -p $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA); : > $(FEC_UNIT_RESULTS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(FEC_UNIT_JOBS) \
 	  fec-test-unit-runs; \

@@ -9,7 +9,6 @@ FEC_SMOKE_SIZES     := 4 2
 FEC_SMOKE_SEEDS     := 1 2 3 4
 FEC_SMOKE_SIM_SEEDS := 1
 FEC_SMOKE_DIR        = $(BUILD)/fec/core_smoke$(1)
-FEC_SMOKE_COVER     := $(BUILD)/fec/coverage
 FEC_SMOKE_RESULTS   := $(BUILD)/fec/core_smoke.results
 FEC_SMOKE_RUNS      := $(foreach size,$(FEC_SMOKE_SIZES),$(foreach seed,$(FEC_SMOKE_SEEDS),\
                          unit/core_smoke$(size):$(seed)) \
@@ -29,7 +28,7 @@ define FEC_SMOKE_BUILD
 $(call FEC_SMOKE_DIR,$(1))/Vtb_core_smoke: $(FEC_SMOKE_SOURCES) $(FEC_SMOKE_LIST)
 	@mkdir -p $$(@D)
 	@if ! $(VERILATOR) --binary --timing --assert -Wno-fatal \
-	    --x-assign unique --x-initial unique --coverage-line --coverage-user \
+	    --x-assign unique --x-initial unique $(call FEC_COVER_OPTS,unit_core_smoke$(1)) \
 	    +define+FR_FEC_LANES=$(1) --top-module tb_core_smoke \
 	    -Mdir $$(@D) -o Vtb_core_smoke -f $(FEC_SMOKE_LIST) \
 	    $(call VERILATOR_OPT,$(UNIT_OPT)) > $$(@D)/build.log 2>&1; then \
@@ -55,7 +54,7 @@ FEC_SMOKE_RECORD = record() { \
                        result=fail; \
                      fi; \
                      echo "$$label $$result" >> $(FEC_SMOKE_RESULTS); \
-                     $(if $(FEC_RESULTS),echo "$$label $$result" >> $(FEC_RESULTS);) \
+                     [ ! -f "$(FEC_RESULTS)" ] || echo "$$label $$result" >> $(FEC_RESULTS); \
                      printf '  %-24s %-4s %5d s\n' $$label $$result $$(( $$(date +%s) - start )); \
                      [ $$result = pass ]; \
                    }
@@ -65,10 +64,10 @@ FEC_SMOKE_RECORD = record() { \
 # states.
 define FEC_SMOKE_RUN
 fec-smoke-$(1)-$(2): $(call FEC_SMOKE_DIR,$(1))/Vtb_core_smoke
-	@mkdir -p $(FEC_SMOKE_COVER)
+	@mkdir -p $(FEC_COVER_DATA)
 	@$$(FEC_SMOKE_RECORD); record unit/core_smoke$(1):$(2) $(call FEC_SMOKE_DIR,$(1))/run_$(2).log \
 	  $$< +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(FEC_SMOKE_COVER)/core_smoke$(1)_$(2).dat
+	  $(call FEC_COVER_RUN,unit/core_smoke$(1):$(2))
 endef
 
 define FEC_SMOKE_SIM_RUN

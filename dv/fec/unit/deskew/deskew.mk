@@ -3,19 +3,31 @@
 # Deskew unit testbench
 # ============================================================================
 
-VERILATOR        ?= verilator
-DESKEW_UNIT_LIST := dv/fec/unit/deskew/deskew_unit.f
-DESKEW_UNIT_DIR   = $(BUILD)/fec/unit_deskew
-DESKEW_SEEDS     ?= 1 2 3
+VERILATOR           ?= verilator
+DESKEW_UNIT_LIST    := dv/fec/unit/deskew/deskew_unit.f
+DESKEW_UNIT_DIR      = $(BUILD)/fec/unit_deskew
+DESKEW_SEEDS        ?= 1 2 3
+DESKEW_UNIT_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(DESKEW_UNIT_LIST))
+DESKEW_UNIT_LABELS  := $(foreach seed,$(DESKEW_SEEDS),unit/deskew:$(seed))
 
 .PHONY: fec-unit-deskew
 
 fec-unit-deskew:
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -j 2 -Wno-fatal \
-	  --x-assign unique --x-initial unique --top-module tb_deskew \
-	  -Mdir $(DESKEW_UNIT_DIR) -o tb_deskew -f $(DESKEW_UNIT_LIST)
-	@for seed in $(DESKEW_SEEDS); do \
-	  $(DESKEW_UNIT_DIR)/tb_deskew +seed=$$seed > $(DESKEW_UNIT_DIR)/seed_$$seed.log 2>&1 || \
-	    { tail -20 $(DESKEW_UNIT_DIR)/seed_$$seed.log; exit 1; }; \
-	  echo "  tb_deskew seed $$seed: $$(grep -h 'passed, ' $(DESKEW_UNIT_DIR)/seed_$$seed.log)"; \
-	done
+	@$(call FEC_STEP_START,unit/deskew)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix fec-unit-run/unit/deskew.,$(DESKEW_SEEDS)); \
+	status=$$?; \
+	$(call FEC_STEP_SUMMARY,fec deskew,$(DESKEW_UNIT_LABELS)) && [ $$status -eq 0 ]
+
+$(DESKEW_UNIT_DIR)/tb_deskew: $(DESKEW_UNIT_SOURCES) $(DESKEW_UNIT_LIST)
+	@mkdir -p $(@D)
+	@if ! $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) -Wno-fatal \
+	    --x-assign unique --x-initial unique $(call FEC_COVER_OPTS,unit_deskew) \
+	    --top-module tb_deskew -Mdir $(@D) -o tb_deskew -f $(DESKEW_UNIT_LIST) \
+	    $(call VERILATOR_OPT,$(UNIT_OPT)) > $(@D)/build.log 2>&1; then \
+	  tail -20 $(@D)/build.log; \
+	  exit 1; \
+	fi
+
+fec-unit-run/unit/deskew.%: $(DESKEW_UNIT_DIR)/tb_deskew
+	@$(call FEC_STEP_RUN,unit/deskew:$*,PASS tb_deskew,\
+	  $< +seed=$* +verilator+seed+$* +verilator+rand+reset+2 $(call FEC_COVER_RUN,unit/deskew:$*))

@@ -6,40 +6,48 @@
 # Each size is built once and run on every seed. A run passes when it exits
 # 0 and prints its PASS line. The simulator then runs the four-lane bench
 # once in four states.
-FEC_GEARBOX_UNIT_LIST  := dv/fec/unit/gearbox/gearbox_unit.f
-FEC_GEARBOX_UNIT_DIR    = $(BUILD)/fec/unit/gearbox$(1)
-FEC_GEARBOX_UNIT_SEEDS ?= 1 2
+FEC_GEARBOX_UNIT_LIST    := dv/fec/unit/gearbox/gearbox_unit.f
+FEC_GEARBOX_UNIT_DIR      = $(BUILD)/fec/unit/gearbox$(1)
+FEC_GEARBOX_UNIT_SEEDS   ?= 1 2
+FEC_GEARBOX_UNIT_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(FEC_GEARBOX_UNIT_LIST))
 
 VERILATOR_FEC_GEARBOX = $(VERILATOR) --binary --timing --assert -Wno-fatal \
                         --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(1) \
+                        $(call FEC_COVER_OPTS,unit_gearbox$(1)) \
                         -f $(FEC_GEARBOX_UNIT_LIST) --top-module tb_gearbox \
                         -Mdir $(call FEC_GEARBOX_UNIT_DIR,$(1)) -o Vtb_gearbox \
                         $(call VERILATOR_OPT,$(UNIT_OPT))
 
+FEC_GEARBOX_UNIT_LABELS := $(foreach size,$(FEC_SIZES),\
+                             $(foreach seed,$(FEC_GEARBOX_UNIT_SEEDS),unit/gearbox$(size):$(seed))) \
+                           sim/gearbox4:1
+FEC_GEARBOX_UNIT_RUNS   := $(addprefix fec-unit-run/,$(subst :,.,$(FEC_GEARBOX_UNIT_LABELS)))
+
 .PHONY: fec-test-gearbox
 
 fec-test-gearbox:
-	@status=0; \
-	for lanes in 4 2; do \
-	  dir=$(call FEC_GEARBOX_UNIT_DIR,$$lanes); mkdir -p $$dir; \
-	  if ! $(call VERILATOR_FEC_GEARBOX,$$lanes) > $$dir/build.log 2>&1; then \
-	    echo "  gearbox $$lanes lanes: build failed, see $$dir/build.log"; status=1; continue; \
-	  fi; \
-	  for seed in $(FEC_GEARBOX_UNIT_SEEDS); do \
-	    log=$$dir/seed$$seed.log; \
-	    if $$dir/Vtb_gearbox +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 && \
-	       grep -q '^PASS tb_gearbox' $$log; then \
-	      echo "  gearbox $$lanes lanes seed $$seed: pass"; \
-	    else \
-	      echo "  gearbox $$lanes lanes seed $$seed: FAIL, see $$log"; status=1; \
-	    fi; \
-	  done; \
-	done; \
-	log=$(call FEC_GEARBOX_UNIT_DIR,4)/sim.log; \
-	if $(call SIM_UNIT,tb_gearbox,$(FEC_GEARBOX_UNIT_LIST),,,FR_FEC_LANES=4,1,+seed=1) > $$log 2>&1 && \
-	   grep -q '^PASS tb_gearbox' $$log; then \
-	  echo "  gearbox 4 lanes in four states: pass"; \
-	else \
-	  echo "  gearbox 4 lanes in four states: FAIL, see $$log"; status=1; \
-	fi; \
-	exit $$status
+	@$(call FEC_STEP_START,unit/gearbox); $(call FEC_STEP_START,sim/gearbox)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_GEARBOX_UNIT_RUNS); \
+	status=$$?; \
+	$(call FEC_STEP_SUMMARY,fec gearbox,$(FEC_GEARBOX_UNIT_LABELS)) && [ $$status -eq 0 ]
+
+# A build that fails shows its log and fails its runs
+define FEC_GEARBOX_UNIT_RULES
+$(call FEC_GEARBOX_UNIT_DIR,$(1))/Vtb_gearbox: $(FEC_GEARBOX_UNIT_SOURCES) $(FEC_GEARBOX_UNIT_LIST)
+	@mkdir -p $$(@D)
+	@if ! $(call VERILATOR_FEC_GEARBOX,$(1)) > $$(@D)/build.log 2>&1; then \
+	  tail -20 $$(@D)/build.log; \
+	  exit 1; \
+	fi
+
+fec-unit-run/unit/gearbox$(1).%: $(call FEC_GEARBOX_UNIT_DIR,$(1))/Vtb_gearbox
+	@$$(call FEC_STEP_RUN,unit/gearbox$(1):$$*,PASS tb_gearbox,\
+	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,unit/gearbox$(1):$$*))
+endef
+
+$(foreach size,$(FEC_SIZES),$(eval $(call FEC_GEARBOX_UNIT_RULES,$(size))))
+
+fec-unit-run/sim/gearbox4.1:
+	@$(call FEC_STEP_RUN,sim/gearbox4:1,PASS tb_gearbox,\
+	  $(call SIM_UNIT,tb_gearbox,$(FEC_GEARBOX_UNIT_LIST),,,FR_FEC_LANES=4,1,+seed=1))

@@ -6,40 +6,48 @@
 # Each size is built once and run on every seed. A run passes when it exits
 # 0 and prints its PASS line. The simulator then runs the four-lane bench
 # once in four states.
-FEC_LOCK_UNIT_LIST  := dv/fec/unit/lock/lock_unit.f
-FEC_LOCK_UNIT_DIR    = $(BUILD)/fec/unit/lock$(1)
-FEC_LOCK_UNIT_SEEDS ?= 1 2
+FEC_LOCK_UNIT_LIST    := dv/fec/unit/lock/lock_unit.f
+FEC_LOCK_UNIT_DIR      = $(BUILD)/fec/unit/lock$(1)
+FEC_LOCK_UNIT_SEEDS   ?= 1 2
+FEC_LOCK_UNIT_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(FEC_LOCK_UNIT_LIST))
 
 VERILATOR_FEC_LOCK = $(VERILATOR) --binary --timing --assert -Wno-fatal \
                      --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(1) \
+                     $(call FEC_COVER_OPTS,unit_lock$(1)) \
                      -f $(FEC_LOCK_UNIT_LIST) --top-module tb_lock \
                      -Mdir $(call FEC_LOCK_UNIT_DIR,$(1)) -o Vtb_lock \
                      $(call VERILATOR_OPT,$(UNIT_OPT))
 
+FEC_LOCK_UNIT_LABELS := $(foreach size,$(FEC_SIZES),\
+                          $(foreach seed,$(FEC_LOCK_UNIT_SEEDS),unit/lock$(size):$(seed))) \
+                        sim/lock4:1
+FEC_LOCK_UNIT_RUNS   := $(addprefix fec-unit-run/,$(subst :,.,$(FEC_LOCK_UNIT_LABELS)))
+
 .PHONY: fec-test-lock
 
 fec-test-lock:
-	@status=0; \
-	for lanes in 4 2; do \
-	  dir=$(call FEC_LOCK_UNIT_DIR,$$lanes); mkdir -p $$dir; \
-	  if ! $(call VERILATOR_FEC_LOCK,$$lanes) > $$dir/build.log 2>&1; then \
-	    echo "  lock $$lanes lanes: build failed, see $$dir/build.log"; status=1; continue; \
-	  fi; \
-	  for seed in $(FEC_LOCK_UNIT_SEEDS); do \
-	    log=$$dir/seed$$seed.log; \
-	    if $$dir/Vtb_lock +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1 && \
-	       grep -q '^PASS tb_lock' $$log; then \
-	      echo "  lock $$lanes lanes seed $$seed: pass"; \
-	    else \
-	      echo "  lock $$lanes lanes seed $$seed: FAIL, see $$log"; status=1; \
-	    fi; \
-	  done; \
-	done; \
-	log=$(call FEC_LOCK_UNIT_DIR,4)/sim.log; \
-	if $(call SIM_UNIT,tb_lock,$(FEC_LOCK_UNIT_LIST),,,FR_FEC_LANES=4,1,+seed=1) > $$log 2>&1 && \
-	   grep -q '^PASS tb_lock' $$log; then \
-	  echo "  lock 4 lanes in four states: pass"; \
-	else \
-	  echo "  lock 4 lanes in four states: FAIL, see $$log"; status=1; \
-	fi; \
-	exit $$status
+	@$(call FEC_STEP_START,unit/lock); $(call FEC_STEP_START,sim/lock)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_LOCK_UNIT_RUNS); \
+	status=$$?; \
+	$(call FEC_STEP_SUMMARY,fec lock,$(FEC_LOCK_UNIT_LABELS)) && [ $$status -eq 0 ]
+
+# A build that fails shows its log and fails its runs
+define FEC_LOCK_UNIT_RULES
+$(call FEC_LOCK_UNIT_DIR,$(1))/Vtb_lock: $(FEC_LOCK_UNIT_SOURCES) $(FEC_LOCK_UNIT_LIST)
+	@mkdir -p $$(@D)
+	@if ! $(call VERILATOR_FEC_LOCK,$(1)) > $$(@D)/build.log 2>&1; then \
+	  tail -20 $$(@D)/build.log; \
+	  exit 1; \
+	fi
+
+fec-unit-run/unit/lock$(1).%: $(call FEC_LOCK_UNIT_DIR,$(1))/Vtb_lock
+	@$$(call FEC_STEP_RUN,unit/lock$(1):$$*,PASS tb_lock,\
+	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,unit/lock$(1):$$*))
+endef
+
+$(foreach size,$(FEC_SIZES),$(eval $(call FEC_LOCK_UNIT_RULES,$(size))))
+
+fec-unit-run/sim/lock4.1:
+	@$(call FEC_STEP_RUN,sim/lock4:1,PASS tb_lock,\
+	  $(call SIM_UNIT,tb_lock,$(FEC_LOCK_UNIT_LIST),,,FR_FEC_LANES=4,1,+seed=1))

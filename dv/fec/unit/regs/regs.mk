@@ -18,29 +18,31 @@ FEC_TEST_STEPS += fec-test-regs
 
 .PHONY: fec-test-regs
 
+FEC_REGS_LABELS := $(foreach size,$(FEC_SIZES),$(foreach seed,$(FEC_REGS_SEEDS),unit/regs$(size):$(seed))) \
+                   sim/regs4:1
+
 fec-test-regs:
-	@rm -rf $(FEC_STEP_DIR); mkdir -p $(FEC_STEP_DIR); : > $(FEC_STEP_RESULTS)
+	@$(call FEC_STEP_START,unit/regs); $(call FEC_STEP_START,sim/regs)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_REGS_RUNS); \
 	status=$$?; \
-	passed=$$(grep -c ' pass$$' $(FEC_STEP_RESULTS)); \
-	failed=$$(( $(words $(FEC_REGS_RUNS)) - passed )); \
-	echo "fec regs: $$passed passed, $$failed failed"; \
-	[ $$status -eq 0 ] && [ $$failed -eq 0 ]
+	$(call FEC_STEP_SUMMARY,fec regs,$(FEC_REGS_LABELS)) && [ $$status -eq 0 ]
 
 define FEC_REGS_RULES
 $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs: $(FEC_REGS_SOURCES) $(FEC_REGS_LIST) $(FEC_WAIVE)
 	@mkdir -p $$(@D)
 	@if ! $(VERILATOR) --binary --timing --assert -Wno-fatal \
 	    --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(1) \
+	    $(call FEC_COVER_OPTS,unit_regs$(1)) \
 	    --top-module tb_fec_regs -Mdir $$(@D) -o Vtb_fec_regs \
-	    $(FEC_WAIVE) -f $(FEC_REGS_LIST) > $$(@D)/build.log 2>&1; then \
+	    $(FEC_WAIVE) -f $(FEC_REGS_LIST) $(call VERILATOR_OPT,$(UNIT_OPT)) > $$(@D)/build.log 2>&1; then \
 	  tail -20 $$(@D)/build.log; \
 	  exit 1; \
 	fi
 
 fec-unit-regs-$(1)-%: $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs
 	@$$(call FEC_STEP_RUN,unit/regs$(1):$$*,PASS tb_fec_regs,\
-	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2)
+	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,unit/regs$(1):$$*))
 endef
 
 $(foreach size,$(FEC_SIZES),$(eval $(call FEC_REGS_RULES,$(size))))
