@@ -94,9 +94,13 @@ FEC_STEP_SUMMARY = passed=0; failed=0; \
 # ----------------------------------------------------------------------------
 # The benches of FEC_COVER_BUILDS are compiled with FEC_COVER_OPTS, and each
 # of their runs writes its data to FEC_COVER_DATA under its own label, with
-# / and : written as _ (tb4_fec_smoke_1.dat for tb4/fec_smoke:1).
+# / and : written as _ (tb2_fec_smoke_1.dat for tb2/fec_smoke:1).
+#
+# The four-lane top level is left out. Coverage made its runs about twice as
+# slow, and its data added no line or branch to those of the two-lane top
+# level and the four-lane unit benches.
 FEC_COVER_DATA   := $(FEC_BUILD)/coverage
-FEC_COVER_BUILDS := tb4 tb2 fec_unit_lanes4 fec_unit_lanes2 unit_regs4 unit_regs2 \
+FEC_COVER_BUILDS := tb2 fec_unit_lanes4 fec_unit_lanes2 unit_regs4 unit_regs2 \
                     unit_core_smoke4 unit_core_smoke2 unit_lock4 unit_lock2 \
                     unit_gearbox4 unit_gearbox2 unit_deskew
 FEC_COVER_OPTS    = $(if $(filter $(1),$(FEC_COVER_BUILDS)),--coverage-line --coverage-user \
@@ -125,6 +129,7 @@ FEC_FORMAL_STEPS += fec-formal-gearbox
 # with the full job count, and fails when any fails or there is none
 FEC_SEQUENCE = status=0; \
                for step in $(2); do \
+                 echo "$$step"; \
                  $(MAKE) --no-print-directory $$step || status=1; \
                done; \
                if [ -z "$(strip $(2))" ]; then echo "error: no FEC $(1) to run" >&2; status=1; fi; \

@@ -60,7 +60,7 @@ FEC_OPT_2s     := -O0
 
 # Verilator's runtime library is compiled again in every build. Every FEC
 # bench compiles it with the same flags as the receiver's benches, so that
-# the compiler cache serves all but the first.
+# the compiler cache serves the repeats.
 FEC_OPT_GLOBAL := -O1
 
 FEC_VERILATE = $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal \
