@@ -47,15 +47,15 @@ $(FEC_SELFTEST): dv/fec/model/fr_fec_selftest.c $(FEC_MODEL_LIB)
 # Four lanes from the product list and two from the small one. A third
 # bench takes the small list with every counter narrowed to 8 bits, so that
 # the saturation test reaches the maximum of each in a short run. It runs
-# only that test, so it is compiled without optimization. The two-lane runs
-# take a few seconds each, so that bench is compiled at -O1, and only the
-# four-lane bench, which makes nearly all the runs, gets -O2.
+# only that test, so it is compiled without optimization. At -O1 the
+# four-lane bench compiled in about two thirds of the processor time of -O2,
+# and its runs took about 5% longer, which is less than the build saved.
 FEC_TB_SIZES   := 4 2 2s
 FEC_RTL_2s      = $(FEC_RTL_2)
 FEC_DEFINES_2s := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
-FEC_OPT        ?= -O2
+FEC_OPT        ?= -O1
 FEC_OPT_4      := $(FEC_OPT)
-FEC_OPT_2      := -O1
+FEC_OPT_2      := $(FEC_OPT)
 FEC_OPT_2s     := -O0
 
 # Verilator's runtime library is compiled again in every build. Every FEC
@@ -180,7 +180,11 @@ fec-test-top:
 
 fec-test-top-build: $(foreach size,$(FEC_TB_SIZES),$(call FEC_STAMP,$(size)))
 
-fec-test-top-runs: fec-test-top-build $(FEC_RUN_TARGETS)
+# The longest tests start first, so that no long run is left to end alone
+FEC_LONG_TESTS := fec_gaps_long fec_rst_n fec_dp_reset fec_restart
+FEC_LONG_RUNS  := $(foreach test,$(FEC_LONG_TESTS),$(filter fec-run/tb4/$(test).%,$(FEC_RUN_TARGETS)))
+
+fec-test-top-runs: fec-test-top-build $(FEC_LONG_RUNS) $(filter-out $(FEC_LONG_RUNS),$(FEC_RUN_TARGETS))
 
 # A known failure matches its whole label. A run that left no result fails,
 # and so does a step in which nothing ran.

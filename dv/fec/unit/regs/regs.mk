@@ -8,6 +8,10 @@ FEC_REGS_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(FEC_REGS_LIST))
 FEC_REGS_SEEDS   := 1 2
 FEC_REGS_DIR      = $(FEC_BUILD)/unit_regs$(1)
 
+# A run takes a fraction of a second even without optimization, which takes
+# about a quarter off each build
+FEC_REGS_OPT     := -O0
+
 # Verilator runs both lane counts on two seeds, and the simulator runs the
 # product size in four states.
 FEC_REGS_RUNS := $(foreach size,$(FEC_SIZES),\
@@ -34,7 +38,8 @@ $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs: $(FEC_REGS_SOURCES) $(FEC_REGS_LIST) $(F
 	    --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(1) \
 	    $(call FEC_COVER_OPTS,unit_regs$(1)) \
 	    --top-module tb_fec_regs -Mdir $$(@D) -o Vtb_fec_regs \
-	    $(FEC_WAIVE) -f $(FEC_REGS_LIST) $(call VERILATOR_OPT,$(UNIT_OPT)) > $$(@D)/build.log 2>&1; then \
+	    $(FEC_WAIVE) -f $(FEC_REGS_LIST) -MAKEFLAGS OPT_FAST=$(FEC_REGS_OPT) \
+	    -MAKEFLAGS OPT_GLOBAL=$(UNIT_OPT) > $$(@D)/build.log 2>&1; then \
 	  tail -20 $$(@D)/build.log; \
 	  exit 1; \
 	fi
