@@ -8,8 +8,8 @@ FEC_REGS_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(FEC_REGS_LIST))
 FEC_REGS_SEEDS   := 1 2
 FEC_REGS_DIR      = $(FEC_BUILD)/unit_regs$(1)
 
-# A run takes a fraction of a second even without optimization, which takes
-# about a quarter off each build
+# A run takes about a second even without optimization, which takes about a
+# quarter off each build
 FEC_REGS_OPT     := -O0
 
 # Verilator runs both lane counts on two seeds, and the simulator runs the
