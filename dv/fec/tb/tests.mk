@@ -47,21 +47,28 @@ $(FEC_SELFTEST): dv/fec/model/fr_fec_selftest.c $(FEC_MODEL_LIB)
 # Four lanes from the product list and two from the small one. A third
 # bench takes the small list with every counter narrowed to 8 bits, so that
 # the saturation test reaches the maximum of each in a short run. It runs
-# only that test, so it is compiled without optimization.
+# only that test, so it is compiled without optimization. At -O1 the
+# four-lane bench compiled in about two thirds of the processor time of -O2,
+# and its runs took about 5% longer, which is less than the build saved.
 FEC_TB_SIZES   := 4 2 2s
 FEC_RTL_2s      = $(FEC_RTL_2)
 FEC_DEFINES_2s := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
-FEC_OPT        ?= -O2
+FEC_OPT        ?= -O1
 FEC_OPT_4      := $(FEC_OPT)
 FEC_OPT_2      := $(FEC_OPT)
 FEC_OPT_2s     := -O0
 
+# Verilator's runtime library is compiled again in every build. Every FEC
+# bench compiles it with the same flags as the receiver's benches, so that
+# the compiler cache serves the repeats.
+FEC_OPT_GLOBAL := -O1
+
 FEC_VERILATE = $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal \
                --x-assign unique --x-initial unique --top-module fr_fec_tb \
-               -Mdir $(FEC_BUILD)/tb$(1) -o Vtb $(FEC_DEFINES_$(1)) \
+               -Mdir $(FEC_BUILD)/tb$(1) -o Vtb $(FEC_DEFINES_$(1)) $(call FEC_COVER_OPTS,tb$(1)) \
                -f $(FEC_RTL_$(1)) $(FEC_MACROS) -f $(FEC_TB_LIST) \
                $(abspath $(FEC_MODEL_LIB)) -LDFLAGS -lm \
-               -MAKEFLAGS OPT_FAST=$(FEC_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(FEC_OPT_$(1))
+               -MAKEFLAGS OPT_FAST=$(FEC_OPT_$(1)) -MAKEFLAGS OPT_GLOBAL=$(FEC_OPT_GLOBAL)
 
 FEC_BINARY = $(FEC_BUILD)/tb$(1)/Vtb
 FEC_STAMP  = $(FEC_TEST_DIR)/tb$(1).built
@@ -134,7 +141,8 @@ fec-run/tb$(1)/$(subst :,.,$(2)): $(call FEC_STAMP,$(1))
 	@$$(FEC_RECORD); record tb$(1)/$(2) \
 	  "TEST PASSED $(call fec_word_test,$(2)) $(call fec_word_seed,$(2))" \
 	  $(call FEC_BINARY,$(1)) +test=$(call fec_word_test,$(2)) +seed=$(call fec_word_seed,$(2)) \
-	  +verilator+seed+$(call fec_word_seed,$(2)) +verilator+rand+reset+2
+	  +verilator+seed+$(call fec_word_seed,$(2)) +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,tb$(1)/$(2))
 FEC_LABELS += tb$(1)/$(2)
 FEC_RUN_TARGETS += fec-run/tb$(1)/$(subst :,.,$(2))
 endef
@@ -169,14 +177,18 @@ FEC_TEST_STEPS += fec-test-top
 
 # Both builds first, then every run, at most FEC_JOBS at a time
 fec-test-top:
-	@rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR); : > $(FEC_RESULTS)
+	@rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR) $(FEC_COVER_DATA); : > $(FEC_RESULTS)
 	@$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) -k -j $(FEC_JOBS) fec-test-top-runs; \
 	status=$$?; \
 	$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) fec-test-top-summary && exit $$status
 
 fec-test-top-build: $(foreach size,$(FEC_TB_SIZES),$(call FEC_STAMP,$(size)))
 
-fec-test-top-runs: fec-test-top-build $(FEC_RUN_TARGETS)
+# The longest tests start first, so that no long run is left to end alone
+FEC_LONG_TESTS := fec_gaps_long fec_rst_n fec_dp_reset fec_restart
+FEC_LONG_RUNS  := $(foreach test,$(FEC_LONG_TESTS),$(filter fec-run/tb4/$(test).%,$(FEC_RUN_TARGETS)))
+
+fec-test-top-runs: fec-test-top-build $(FEC_LONG_RUNS) $(filter-out $(FEC_LONG_RUNS),$(FEC_RUN_TARGETS))
 
 # A known failure matches its whole label. A run that left no result fails,
 # and so does a step in which nothing ran.
