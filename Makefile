@@ -676,3 +676,4 @@ lint: fec-lint
 test: fec-test
 elab: fec-elab
 formal: fec-formal
+coverage: fec-coverage
