@@ -195,6 +195,7 @@ module tb_deskew;
   int overflows;
   int ends;
   int searches;
+  int aligned_clocks;
   int out_words;
   int next_index;
   bit expect_words;
@@ -210,6 +211,7 @@ module tb_deskew;
     if (overflow) overflows++;
     if (end_alignment) ends++;
     if (search) searches++;
+    if (aligned) aligned_clocks++;
     if (end_alignment && out.valid) fail("word presented with the end of alignment");
     if (!out.valid) return;
     if (!expect_words) begin
@@ -312,6 +314,7 @@ module tb_deskew;
     overflows = 0;
     ends = 0;
     searches = 0;
+    aligned_clocks = 0;
     out_words = 0;
     next_index = -1;
     expect_words = 1'b1;
@@ -602,6 +605,130 @@ module tb_deskew;
     finish_test("uncorrectable run");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Requests that meet
+  // --------------------------------------------------------------------------
+  // Lead is the number of clocks by which RESTART lands before the other
+  // request, so -1 puts it one clock after.
+  function automatic string placement(input int lead);
+    if (lead == 0) return "same clock";
+    return lead > 0 ? "restart first" : "restart after";
+  endfunction
+
+  function automatic bit all_locked();
+    for (int p = 0; p < LANES; p++) if (state[p] != LOCK_LOCKED) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic pulse_restart();
+    restart = 1'b1;
+    tick();
+    restart = 1'b0;
+  endtask
+
+  // RESTART against the tag that opens the first attempt (leading lane) or
+  // the one that completes it (lagging lane). Only a tag taken a clock
+  // before the restart may align, and then the restart ends it.
+  task automatic test_restart_at_tag(input bit last_tag, input int lead);
+    int skews[LANES];
+    int lane;
+    int stage;
+    bit aligns;
+    spread(60, skews);
+    start_test(skews, in_order);
+    lane = 0;
+    for (int p = 0; p < LANES; p++) begin
+      if (last_tag ? delay[p] > delay[lane] : delay[p] < delay[lane]) lane = p;
+    end
+
+    // Tag stage that lands lead clocks after the next edge
+    stage = tag_latency - 1 - (lead > 0 ? lead : 0);
+    while (!(all_locked() && tag_line[lane][stage].valid)) tick();
+    if (lead < 0) tick();
+    pulse_restart();
+    run(3 * PERIOD / 4);
+
+    aligns = last_tag && lead < 0;
+    if (aligns && aligned_clocks == 0) fail("no alignment on a tag taken before RESTART");
+    if (aligns && (ends != 1 || losses != 0)) begin
+      fail($sformatf("%0d ends, %0d losses after RESTART", ends, losses));
+    end
+    if (!aligns && (aligned_clocks != 0 || alignments != 0)) fail("aligned on a dropped tag");
+    if (skew_errors != 0 || losses != 0 || searches != 1) begin
+      fail($sformatf("%0d skew errors, %0d losses, %0d searches", skew_errors, losses, searches));
+    end
+
+    next_index = -1;
+    wait_aligned(6 * PERIOD);
+    run(PERIOD / 2);
+    if (losses != 0) fail($sformatf("%0d alignment losses", losses));
+    finish_test($sformatf("restart at %s tag, %s", last_tag ? "last" : "first", placement(lead)));
+  endtask
+
+  // RESTART against an end of alignment by a lane that leaves locked. The
+  // lane's state is seen one edge after force_unlock is set.
+  task automatic test_restart_at_unlock(input int lead);
+    int skews[LANES];
+    spread(30, skews);
+    start_test(skews, in_order);
+    wait_aligned(4 * PERIOD);
+    run(50);
+    force_unlock[LANES-1] = 1'b1;
+    case (lead)
+      1: begin
+        pulse_restart();
+        tick();
+      end
+      0: begin
+        tick();
+        pulse_restart();
+      end
+      default: begin
+        tick();
+        tick();
+        pulse_restart();
+      end
+    endcase
+    run(4);
+    if (aligned) fail("still aligned");
+    if (losses != (lead < 0 ? 1 : 0)) fail($sformatf("%0d alignment losses", losses));
+    if (searches != (lead < 0 ? 2 : 1)) fail($sformatf("%0d searches", searches));
+    if (ends < 1) fail("no end of alignment");
+
+    next_index = -1;
+    wait_aligned(6 * PERIOD);
+    run(PERIOD / 2);
+    if (losses != (lead < 0 ? 1 : 0)) fail($sformatf("%0d alignment losses", losses));
+    finish_test($sformatf("restart at an unlock, %s", placement(lead)));
+  endtask
+
+  // RESTART against the pair that completes an uncorrectable run
+  task automatic test_restart_at_run(input int lead);
+    int skews[LANES];
+    spread(20, skews);
+    start_test(skews, in_order);
+    cfg.uncorrectable_run = 8'd2;
+    wait_aligned(4 * PERIOD);
+    send_pairs(1, 1'b1);
+    if (lead > 0) pulse_restart();
+    pair_valid = 1'b1;
+    pair_bad   = 1'b1;
+    restart    = lead == 0;
+    tick();
+    pair_valid = 1'b0;
+    pair_bad   = 1'b0;
+    restart    = 1'b0;
+    if (lead < 0) pulse_restart();
+    run(4);
+    if (aligned) fail("still aligned");
+    if (losses != (lead < 0 ? 1 : 0)) fail($sformatf("%0d alignment losses", losses));
+
+    next_index = -1;
+    wait_aligned(6 * PERIOD);
+    run(PERIOD / 2);
+    finish_test($sformatf("restart at a run end, %s", placement(lead)));
+  endtask
+
   // Every asynchronous reset sees a falling edge before the first clock edge,
   // also in a four-state simulator
   initial #0.5 rst_n = 1'b0;
@@ -629,6 +756,12 @@ module tb_deskew;
     test_latency_limit();
     test_stale_tags();
     test_uncorrectable_run();
+    for (int lead = -1; lead <= 1; lead++) begin
+      test_restart_at_tag(1'b0, lead);
+      test_restart_at_tag(1'b1, lead);
+      test_restart_at_unlock(lead);
+      test_restart_at_run(lead);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
