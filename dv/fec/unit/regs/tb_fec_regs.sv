@@ -244,6 +244,24 @@ module tb_fec_regs;
   // corrects no symbol, and the lanes share out the symbols corrected.
   int rate = 8;
 
+  // One set of events sampled at directed_edge, counted by the edge counter
+  int edge_count = 0;
+  int directed_edge = -1;
+
+  always @(posedge clk) edge_count++;
+
+  function automatic fr_fec_pair_event_t directed_pair();
+    fr_fec_pair_event_t pair;
+    pair                  = '0;
+    pair.valid            = 1'b1;
+    pair.corrected[0]     = 1'b1;
+    pair.symbols[0]       = COUNT_SYMBOLS_W'(3);
+    pair.uncorrectable[1] = 1'b1;
+    pair.lane_symbols[0]  = 3;
+    pair.bits             = BITS_PAIR_W'(5);
+    return pair;
+  endfunction
+
   function automatic fr_fec_pair_event_t random_pair();
     fr_fec_pair_event_t pair;
     int                 total;
@@ -277,6 +295,11 @@ module tb_fec_regs;
       end
       align_loss <= $urandom_range(0, rate - 1) == 0;
       skew_error <= $urandom_range(0, 2 * rate - 1) == 0;
+    end
+    if (edge_count + 1 == directed_edge) begin
+      pair_event  <= directed_pair();
+      mismatch[0] <= 1'b1;
+      align_loss  <= 1'b1;
     end
   end
 
@@ -490,6 +513,112 @@ module tb_fec_regs;
   };
 
   // --------------------------------------------------------------------------
+  // Requests that meet
+  // --------------------------------------------------------------------------
+  // One pair and two lane events land one edge before, at and one edge after
+  // the edge of a snapshot, or of a snapshot with a clear. The reference
+  // lands every count one edge after its events are sampled.
+  task automatic test_count_at_snapshot(input logic clear);
+    value_t pairs;
+    pairs = live[C_PAIRS];
+    for (int lead = -1; lead <= 1; lead++) begin
+      string  when;
+      word_t  expected[SLAVES];
+      value_t kept;
+      when = $sformatf("with a count landing %0d edges from a %s", lead,
+                       clear ? "snapshot and clear" : "snapshot");
+
+      // The write lands three edges on
+      @(posedge clk);
+      #1;
+      directed_edge = edge_count + 3 + lead - 1;
+      @(posedge clk);
+      #1;
+      write_register(CNT_CTRL, clear ? 32'h3 : 32'h1, 4'h1);
+      expected = '{word_t'(pairs + (lead < 0 ? 1 : 0)), word_t'(pairs + (lead < 0 ? 1 : 0))};
+      read_register(counter_address(C_PAIRS), expected);
+      check_counters(when);
+
+      // The count is kept, or is the first after the clear
+      repeat (3) @(posedge clk);
+      kept = clear ? value_t'(lead >= 0) : pairs + 1;
+      write_register(CNT_CTRL, 32'h1, 4'h1);
+      expected = '{word_t'(kept), word_t'(kept)};
+      read_register(counter_address(C_PAIRS), expected);
+      check_counters({when, ", at the next snapshot"});
+      pairs = kept;
+    end
+    directed_edge = -1;
+  endtask
+
+  // Every status input changes at one edge, placed from two edges before to
+  // one edge after the edge at which a read lands. A read whole from one side
+  // is accepted for the edge just before, because the status can be seen
+  // through a register stage.
+  localparam logic [LANE_NUMBER_W-1:0] MOVED_NUMBER = 8'h3C;
+  localparam int STATUS_SKEW = 5;
+
+  function automatic void drive_status(input bit changed);
+    aligned = !changed;
+    for (int p = 0; p < LANES; p++) begin
+      lane_state[p]  = LOCK_LOCKED;
+      lane_number[p] = LANE_NUMBER_W'(LANES - 1 - p);
+      skew[p]        = SKEW_W'(STATUS_SKEW);
+    end
+    if (changed) begin
+      lane_state[0]  = LOCK_CONFIRM;
+      lane_number[0] = MOVED_NUMBER;
+    end
+  endfunction
+
+  task automatic test_read_at_change();
+    address_t address[2];
+    word_t    expected_before[2];
+    word_t    expected_after [2];
+    address = '{STATUS, lane_status(0)};
+    expected_before = '{32'h7, (32'(STATUS_SKEW) << 16) | (32'(LANES - 1) << 8) | 32'h2};
+    expected_after = '{32'h0, (32'(STATUS_SKEW) << 16) | (32'(MOVED_NUMBER) << 8) | 32'h1};
+    for (int target = 0; target < 2; target++) begin
+      for (int change = -2; change <= 1; change++) begin
+        drive_status(1'b0);
+        repeat (4) @(posedge clk);
+        #1;
+        fork
+          begin
+            repeat (change + 2) @(posedge clk);
+            #0.5;
+            drive_status(1'b1);
+          end
+          transfer(1'b0, address[target], '0, 4'h0);
+        join
+        for (int slave = 0; slave < SLAVES; slave++) begin
+          word_t seen;
+          logic  allowed;
+          seen = read_data[slave];
+          if (change >= 0) allowed = seen == expected_before[target];
+          else if (change == -1) allowed = seen == expected_before[target] || seen == expected_after[target];
+          else allowed = seen == expected_after[target];
+          if (change == -1 && slave == 0) begin
+            $display("tb_fec_regs: read of 0x%03h with a change one edge before it shows the %s value",
+                     address[target], seen == expected_after[target] ? "new" : "old");
+          end
+          check(allowed && !slave_error[slave], $sformatf(
+                "slave %0d: read of 0x%03h with a change %0d edges from it: 0x%08h, before 0x%08h, after 0x%08h",
+                slave,
+                address[target],
+                change,
+                seen,
+                expected_before[target],
+                expected_after[target]
+                ));
+        end
+      end
+    end
+    drive_status(1'b0);
+    aligned = 1'b0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -663,6 +792,11 @@ module tb_fec_regs;
     end
     repeat (2) @(posedge clk);
     check_reset_values();
+
+    // Counts against a snapshot, and reads against a status change
+    test_count_at_snapshot(1'b0);
+    test_count_at_snapshot(1'b1);
+    test_read_at_change();
 
     if (errors == 0 && saturated > 0) begin
       $display("PASS tb_fec_regs seed %0d lanes %0d, %0d checks, %0d saturated reads", seed, LANES,
