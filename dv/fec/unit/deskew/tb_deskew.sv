@@ -630,7 +630,7 @@ module tb_deskew;
   // the one that completes it (lagging lane). Only a tag taken a clock
   // before the restart may align, and then the restart ends it.
   task automatic test_restart_at_tag(input bit last_tag, input int lead);
-    int skews[LANES];
+    int skews  [LANES];
     int lane;
     int stage;
     bit aligns;

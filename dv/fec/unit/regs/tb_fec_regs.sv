@@ -525,8 +525,11 @@ module tb_fec_regs;
       string  when;
       word_t  expected[SLAVES];
       value_t kept;
-      when = $sformatf("with a count landing %0d edges from a %s", lead,
-                       clear ? "snapshot and clear" : "snapshot");
+      when = $sformatf(
+          "with a count landing %0d edges from a %s",
+          lead,
+          clear ? "snapshot and clear" : "snapshot"
+      );
 
       // The write lands three edges on
       @(posedge clk);
@@ -596,14 +599,16 @@ module tb_fec_regs;
           logic  allowed;
           seen = read_data[slave];
           if (change >= 0) allowed = seen == expected_before[target];
-          else if (change == -1) allowed = seen == expected_before[target] || seen == expected_after[target];
+          else if (change == -1)
+            allowed = seen == expected_before[target] || seen == expected_after[target];
           else allowed = seen == expected_after[target];
           if (change == -1 && slave == 0) begin
-            $display("tb_fec_regs: read of 0x%03h with a change one edge before it shows the %s value",
-                     address[target], seen == expected_after[target] ? "new" : "old");
+            $display(
+                "tb_fec_regs: read of 0x%03h with a change one edge before it shows the %s value",
+                address[target], seen == expected_after[target] ? "new" : "old");
           end
           check(allowed && !slave_error[slave], $sformatf(
-                "slave %0d: read of 0x%03h with a change %0d edges from it: 0x%08h, before 0x%08h, after 0x%08h",
+                "slave %0d: read of 0x%03h, change %0d edges away: 0x%08h, old 0x%08h, new 0x%08h",
                 slave,
                 address[target],
                 change,
