@@ -579,12 +579,16 @@ The outcome is fixed wherever two requests meet on one register or resource.
 - A count that lands at the edge of a snapshot is not in that snapshot and is
   kept in the counter.
 - A read returns the register value as it stood before the edge at which the
-  read lands, like the live status registers.
+  read lands, like the live status registers. ``STATUS`` and
+  ``LANE_STATUS`` have no register of their own, so a read that lands at
+  edge ``E`` shows the lock and alignment state set at edge ``E - 1`` or
+  earlier.
 - A ``CORRECT`` or ``INDICATE`` write and a pair boundary follow section 6.2.
 - ``RESTART`` and a tag in the same clock: the restart wins, the tag is
   dropped and every lane starts in search.
-- ``RESTART`` and an end of alignment by a lane in the same clock count no
-  alignment loss.
+- ``RESTART`` and any other end of alignment in the same clock (a lane's
+  unlock, an overflow or the end of an uncorrectable run) end the alignment
+  once and count no alignment loss.
 - A ``CTRL`` write with ``DP_RESET`` and ``RESTART`` both 1 puts the datapath
   in reset, and the settings are taken at its release.
 

@@ -751,3 +751,92 @@ adaptation disabled, so the loop with adapting taps is compared with the
 model only.
 ``CNT_PRBS_BITS_HI`` stays 0 in every top-level test for the same reason as
 the saturation, because its first count needs 2^32 checked bits.
+
+10 FEC decoder rules
+====================
+
+The FEC decoder is tested by the top-level tests of ``dv/fec/tb`` against
+its C model, the unit testbenches of ``dv/fec/unit`` and the system test of
+``dv/fec/system``. The section numbers in parentheses below are those of
+``doc/fec_interface.rst``.
+
+The rules for errors, resets and requests that meet are listed in the
+following table with the tests that fail when the stated outcome is not met.
+Every unit bench named here places its requests at exact edges, while the
+top-level tests compare with the model, which accepts status and counts
+within its guard windows.
+
+.. list-table:: Rules and the tests that check them
+   :header-rows: 1
+
+   * - Rule
+     - Stated outcome
+     - Test that fails otherwise
+   * - No marker, or a sync field in data (10)
+     - The lane stays in search, or fails confirmation and returns to it
+     - ``tb_lock`` ``false_sync``, ``fec_sync_in_data``
+   * - Lane numbers duplicated or missing (10)
+     - No alignment, ``STATUS.MAP_OK`` low, ``LANE_STATUS`` shows the map
+     - ``fec_lane_map``, ``tb_fec_regs`` status reads
+   * - Skew above ``SKEW_WORDS``, also by more than a period (10)
+     - A skew error for every attempt and no alignment
+     - ``fec_skew_over``, ``fec_skew_period``, ``tb_deskew`` skew of
+       ``SKEW_WORDS + 1`` and count mismatch (at least 3 or 4 skew errors)
+   * - Valid gaps on a lane (10)
+     - Absorbed while no FIFO holds ``FIFO_DEPTH`` words from its read pointer
+     - ``fec_gaps_long``, ``fec_gaps_dense``, ``tb_deskew`` gaps on each lane
+   * - Gaps on one lane until another FIFO is full (10, 5.4)
+     - One overflow, one alignment loss, the alignment ends
+     - ``fec_overflow``, ``fec_fifo_overflow`` (30 gaps hold, 31 overflow),
+       ``tb_deskew`` overflow
+   * - The last lane to lock leads the others (10, 5.5)
+     - Exactly one skew error, then alignment at the next marker
+     - ``tb_deskew`` leading lane locks last, ``fec_late_leader``
+   * - A lane leaves locked, or ``RESTART``, during an attempt (10)
+     - The attempt is dropped without a skew error
+     - ``tb_deskew`` unlock during an attempt, restart during an attempt,
+       restart at the first tag, ``fec_attempt_restart`` and
+       ``fec_attempt_unlock`` (the drop at its clock), ``fec_stale_tags``
+   * - ``UNCORRECTABLE_RUN`` pairs in a row while aligned (10)
+     - One alignment loss and an end, and a correctable pair restarts the run
+     - ``tb_deskew`` uncorrectable run, ``fec_uncorrectable_run``
+   * - A lane that gains or loses bits (10)
+     - A slip, the lane returns to search and the alignment ends
+     - ``tb_lock`` ``slip``, ``fec_bit_slip``
+   * - More than 15 symbol errors in a codeword (10)
+     - Uncorrectable, flagged and passed as received
+     - ``fec_many_errors``, ``fec_burst``
+   * - ``RESTART`` or an end of alignment mid-pair (10)
+     - The pair being gathered is discarded, whole pairs leave in full, the
+       lanes search
+     - ``fec_restart`` (every word of a pair), ``tb_gearbox`` (an end after
+       every word index, with and without a word in the same clock),
+       ``tb_deskew`` restart and realignment
+   * - Datapath reset or ``rst_n`` mid-pair (10, 3)
+     - Every pair inside is dropped at once, the pair being presented can end
+       short, the counters keep their values through a datapath reset
+     - ``fec_dp_reset``, ``fec_rst_n`` (every word of a pair)
+   * - A count that lands at the edge of a snapshot (8.3)
+     - Not in that snapshot and kept in the counter, and after a ``CLEAR`` in
+       the same write it starts the counter
+     - ``tb_fec_regs`` counts against a snapshot (one edge before, at and one
+       edge after, with and without ``CLEAR``), and its random traffic
+   * - A read at the edge of a change (8.3)
+     - The value as it stood before the edge of the read
+     - ``tb_fec_regs`` reads against a status change (two edges before to one
+       edge after)
+   * - ``CORRECT`` or ``INDICATE`` against a pair boundary (8.3, 6.2)
+     - A write at edge ``E`` applies to pairs whose first word is at ``E + 2``
+       or later
+     - ``fec_mode_switch`` (pairs that start 1, 2 and 3 edges after a write)
+   * - ``RESTART`` and a tag in the same clock (8.3)
+     - The tag is dropped and every lane starts in search
+     - ``tb_deskew`` restart at the last tag (one clock before, same clock,
+       one clock after), restart at the first tag
+   * - ``RESTART`` and an end of alignment by a lane in the same clock (8.3)
+     - No alignment loss
+     - ``tb_deskew`` restart at an unlock and restart at a run end (one clock
+       before, same clock, one clock after)
+   * - ``DP_RESET`` and ``RESTART`` in one ``CTRL`` write (8.3)
+     - The datapath is in reset and the settings are taken at its release
+     - ``tb_fec_regs`` datapath reset written with ``RESTART``
