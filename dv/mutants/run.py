@@ -28,7 +28,8 @@ import time
 UNIT = re.compile(r"^unit/(dfe|slip16|slip4|mlse16|mlse128|adapt16|adapt128|hist16|hist128|"
                   r"counters)(?::(\d+))?$")
 TOP = re.compile(r"^tb(16|128)/(\w+):(\d+)$")
-PROOF = re.compile(r"^eqy/(\w+)$")
+PROOF = re.compile(r"^(eqy|sby)/(\w+)$")
+PROOF_KINDS = ("eqy", "sby")
 
 UNIT_BINARY = {
     "dfe": ("unit_dfe/Vtb_dfe", "PASS tb_dfe"),
@@ -88,9 +89,9 @@ class Test:
         self.label = label
         match = PROOF.match(label)
         if match:
-            self.bench = "eqy"
+            self.bench, name = match.groups()
             self.binary = ""
-            self.proof = os.path.join(PROOFS, match.group(1) + ".eqy")
+            self.proof = os.path.join(PROOFS, f"{name}.{self.bench}")
             return
         for pattern, bench, binary, pass_line, arguments in BENCHES:
             match = pattern.match(label)
@@ -310,14 +311,26 @@ def run_test(builds, folder, test, timeout):
 
 
 def run_proof(root, folder, test, timeout):
-    """Proves the copy equal to the unchanged RTL, which the proof reads from gold/."""
+    """Proves the copy equal to the unchanged RTL, which the proof reads from gold/.
+
+    An eqy proof compares the two designs by eqy. A SymbiYosys proof reads
+    both into a miter of its own and runs from the copy folder, because its
+    file list names gold/, rtl/ and dv/ there.
+    """
     os.symlink(os.path.join(root, "rtl"), os.path.join(folder, "gold"))
     log = os.path.join(folder, "proof.log")
-    status = call(["eqy", "-f", "-j", "1", "-d", "proof", test.proof], log, timeout, folder)
+    proof = os.path.join(root, test.proof)
+    if test.bench == "sby":
+        command = ["sby", "-f", "--prefix", "proof", proof]
+    else:
+        command = ["eqy", "-f", "-j", "1", "-d", "proof", proof]
+    status = call(command, log, timeout, folder)
     if status is None:
         return f"proof time-out after {timeout} s, see {log}"
+    # Every task of a proof, its cover included, must pass
     with open(log, encoding="utf-8", errors="replace") as output:
-        proved = "DONE (PASS, rc=0)" in output.read()
+        verdicts = re.findall(r"DONE \((\w+), rc=(\d+)\)", output.read())
+    proved = bool(verdicts) and all(verdict == ("PASS", "0") for verdict in verdicts)
     if status == 0 and proved:
         return "equivalent"
     return f"not proved (exit {status}), see {log}"
@@ -347,7 +360,7 @@ def fault_and_run(root, directory, builds, mutant, model_dir, arguments, slots):
         line = apply_fault(folder, mutant)
         if line != mutant.line:
             mutant.detail = f"found at line {line}"
-        if mutant.test.bench == "eqy":
+        if mutant.test.bench in PROOF_KINDS:
             verdict = run_proof(root, folder, mutant.test, arguments.build_timeout)
             mutant.result = verdict if verdict == "equivalent" else "error"
             mutant.detail = "" if verdict == "equivalent" else verdict
@@ -433,7 +446,7 @@ def main():
 
     benches = {}
     for mutant in mutants:
-        if mutant.test.bench == "eqy":
+        if mutant.test.bench in PROOF_KINDS:
             continue
         benches.setdefault(mutant.test.bench, {}).setdefault(mutant.test.label, mutant.test)
 
@@ -494,7 +507,7 @@ def main():
         for mutant in sorted(mutants, key=lambda item: int(item.number)):
             verdict = mutant.result
             base = base_results.get(mutant.test.label)
-            if mutant.test.bench != "eqy" and base != "pass":
+            if mutant.test.bench not in PROOF_KINDS and base != "pass":
                 verdict = "invalid"
                 mutant.detail = f"the test on the unchanged RTL: {base}"
             if verdict == "killed":
