@@ -13,11 +13,12 @@ Mutation test
 ``make mutants`` measures whether the tests catch real faults in the RTL.
 Each mutant is a one-line fault planted on purpose in a copy of ``rtl/``,
 never in the source tree. The mutants are deliberate test bugs and none of
-them is a fault of the design. The table of section 5 holds 30 of them, on
-lines drawn at random from the logic lines of each unit, 15 from control logic
-and 15 from the datapath. Each names the quickest test that catches it, which
-is the unit's own testbench wherever one covers the line and a 16-symbol
-top-level test otherwise.
+them is a fault of the design. The table of section 5 holds 32 of them. Thirty
+are on lines drawn at random from the logic lines of each unit, 15 from
+control logic and 15 from the datapath, and two control lines were brought
+back from an earlier draw (section 3.1). Each names the quickest test that
+catches it, which is the unit's own testbench wherever one covers the line and
+a 16-symbol top-level test otherwise, or the proof that shows it equivalent.
 
 For each mutant the runner copies ``rtl/`` to ``build/mutants/N/``, finds the
 line by its old text, replaces it with the new text, builds the test's bench
@@ -202,10 +203,10 @@ and the pool. ``shuf`` reads a repeated short pattern such as the output of
 the list. The draw was made with GNU coreutils 9.7 and OpenSSL 3.5, and other
 versions of ``shuf`` may turn the same stream into other lines.
 
-The draw was made once, on commit 501e60c, whose ``rtl/`` is that of commit
+The present draw was made on commit 501e60c, whose ``rtl/`` is that of commit
 394a8b4, and its output is kept in ``dv/mutants/draw.txt``. It was committed
-before any mutant was run, and no line was chosen or replaced by hand
-afterwards. The command was:
+before any of its mutants was run, and none of its lines was chosen or
+replaced by hand afterwards. The command was:
 
 .. code-block:: sh
 
@@ -215,7 +216,38 @@ afterwards. The command was:
 same lines only while the candidates of every unit are unchanged.
 The table gives each line's number in the present RTL. Mutant 30 moved from
 line 291 to 292 of ``fr_top.sv`` when the clock recovery gained the line code
-of each word as a port, and the other 29 lines have not moved.
+of each word as a port, and the other lines have not moved.
+
+3.1 First draw
+--------------
+
+The table was drawn first at commit 80202e7, with the seed 53125 and 15 lines
+from each pool of the whole ``rtl/``, before the units had shares. That draw
+left two survivors, which were waived by argument and never proved. The
+redraw by unit size (commit 5d5cf17) replaced the whole table and dropped both
+without a kill or a proof. They are kept as rows 31 and 32 with their first
+faults, on the same lines, which still hold the same statements. Row 31 is
+proved equivalent (section 4.1) and row 32 is waived (section 6.1).
+
+.. list-table:: Rows brought back from the first draw
+   :header-rows: 1
+
+   * - Row
+     - First row
+     - Line
+     - Fault
+     - First finding
+   * - 31
+     - 1
+     - ``fr_adapt.sv:421``
+     - reset value of ``pending_agc_active`` set to 1
+     - survived ``unit/adapt16`` seeds 1 to 3, and an eqy proof of the whole
+       module was stopped unfinished
+   * - 32
+     - 12
+     - ``fr_mlse.sv:183``
+     - reset value of ``u_square_nrz`` set to 1
+     - survived ``unit/mlse16`` seeds 1 to 7 and eight top-level tests
 
 4 Running
 =========
@@ -230,9 +262,10 @@ that ends without a failed check is not a kill. The target fails on any of
 these, on a mutant that survives without a waiver, and on a test that fails
 on the unchanged RTL, which is built and run first. At most two mutants may
 carry a waiver, each with its reason in the table. A mutant can instead name
-an equivalence proof as its test (``eqy/NAME`` for
-``dv/mutants/eqy/NAME.eqy``), which reads the unchanged RTL from ``gold/`` and
-the copy from ``rtl/`` and must pass.
+an equivalence proof as its test, ``eqy/NAME`` for ``dv/mutants/eqy/NAME.eqy``
+or ``sby/NAME`` for ``dv/mutants/eqy/NAME.sby``. Each reads the unchanged RTL
+from ``gold/`` and the copy from ``rtl/``, and every task of the proof must
+pass.
 
 Verilator's C++ build takes far longer than a short test, so a mutant's build
 starts from a copy of the bench built from the unchanged RTL. The unit
@@ -251,15 +284,49 @@ largest build first.
 ``make mutants MUTANT_ARGS=--record`` also writes each verdict into the result
 column of the table, and ``MUTANTS=1,2`` runs only the mutants named.
 
+4.1 Equivalence proofs
+----------------------
+
+A SymbiYosys proof reads the module from both trees, renames them ``gold``
+and ``gate``, and joins them in a miter that asserts every output equal at
+every step. A proof can instead compare an output only while the field that
+qualifies it is set, and its comment then names the only reader of that
+output. Every input is free at every step, except that the reset is asserted
+at the first step. Both copies start from one arbitrary power-up state:
+``share_init.py`` constrains every flop without an asynchronous reset to
+start equal to its twin in the other copy. Flops with an asynchronous reset
+are left out, because at the first step their outputs show their reset
+values, and a constraint on them would contradict the fault and pass
+vacuously. Logic that both copies share is then merged, so the proof engine
+(``abc pdr``, which finds its own invariant) sees only the cone of the fault.
+A cover task shows that the constraints leave a run open past the reset.
+
+.. list-table:: Equivalence proofs of the receiver
+   :header-rows: 1
+
+   * - Proof
+     - Row
+     - Size
+     - Run time on one core
+   * - ``sby/adapt_agc_active``
+     - 31
+     - 4 symbols a clock
+     - 166 s of processor time (270 s wall under load)
+
+The proof of row 31 runs at 4 symbols a clock, because the flag and
+``pending_valid``, which qualifies it, are single flops at every size. With
+``pending_valid`` reset to 1 instead, the same proof fails with a
+counterexample in 25 s.
+
 5 Mutants
 =========
 
 The table below lists every mutant of ``dv/mutants/mutants.tsv``, which
 ``make mutants`` reads. Each is a deliberate test bug, planted only in a copy
 of the RTL, with the test that kills it and the result of the last run. Rows
-1 to 15 are control lines and rows 16 to 30 datapath lines. Every fault built
-as first written, so none needed a syntax fix. Lines 12, 26 and 27 sit in the
-clock recovery files.
+1 to 15, 31 and 32 are control lines and rows 16 to 30 datapath lines. Every
+fault built as first written, so none needed a syntax fix. Lines 12, 26 and 27
+sit in the clock recovery files.
 
 .. list-table:: Planted faults, each applied to a copy of the RTL only
    :header-rows: 1
@@ -513,6 +580,22 @@ clock recovery files.
      - ``adapt_live.mlse_a   = cfg.dp.dfe_h1;``
      - ``tb16/tb_adapt_apply_mlse:1``
      - killed
+   * - 31
+     - ``adaptation``
+     - control
+     - ``fr_adapt.sv:421``
+     - ``pending_agc_active <= 1'b0;``
+     - ``pending_agc_active <= 1'b1;``
+     - ``sby/adapt_agc_active``
+     - equivalent
+   * - 32
+     - ``mlse``
+     - control
+     - ``fr_mlse.sv:183``
+     - ``u_square_nrz <= 1'b0;``
+     - ``u_square_nrz <= 1'b1;``
+     - ``unit/mlse16:1``
+     - waived (section 6.1)
 
 6 Survivors
 ===========
@@ -573,9 +656,19 @@ each.
      - The fault makes the accumulator of ``a`` follow ``h1`` while ``a`` is
        disabled, and the test never shows ``a`` adapting from that start.
      - killed by ``tb_adapt_apply_mlse:1``
+   * - 31
+     - ``unit/adapt16:1``
+     - The flag is read only while ``pending_valid`` is set, and that flop
+       leaves the same reset at the edge at which the flag loads.
+     - proved equivalent (section 4.1)
+   * - 32
+     - ``unit/mlse16:1``
+     - The reset value stands for the line code of the word two words
+       before the first word after reset (section 6.1 below).
+     - waived
 
-6.1 Waiver
-----------
+6.1 Waivers
+-----------
 
 Mutant 3 sets the reset value of the MLSE sample line to all ones. Only the
 first block of the first word after ``rst_n`` reads a sample from before
@@ -589,6 +682,21 @@ common offset after the first step, and no decision changes. A run of
 passed with the fault, and that segment was not kept. A sequential proof of
 ``fr_mlse`` was not tried, because the fault lives in a register that holds
 it for several words.
+
+Mutant 32 sets the reset value of ``u_square_nrz`` to NRZ. At the first valid
+word after ``rst_n`` that value enters the settings line as the line code of
+the word two words before the first word. The only step of a real word that
+reads it is step 0 of block 0 of the first word, as the line code of the
+observation before it, which limits the predecessors of that step to the
+outer states. The starting metrics of that step are equal for every state,
+because the sample line before the first word holds its reset value 0, and
+the step runs at the reset setting ``a = 0``, so every candidate of a target
+has the same metric and the narrower set leaves the metrics unchanged. The
+selects of step 0 belong to the warm-up and never reach a decision. The
+words before the first word also read it, but the detector delay never marks
+them valid. A proof of ``fr_mlse`` at its smallest size of 16 symbols was not
+tried, because the fault reaches every step of a block and the two copies
+differ in every metric register while the value is in the line.
 
 6.2 New tests
 -------------
@@ -615,6 +723,13 @@ gave the same counts in the clean-clone CI run of commit a636172, after the
 clock recovery gained the line code of each word.
 Every unit's share runs in CI, because the tests of every unit pass, so no
 share is still to come. The table below gives the kills of each test.
+
+With rows 31 and 32 the table holds 32 mutants, of which 29 are killed, 1 is
+proved equivalent and 2 are waived. ``make mutants MUTANTS=3,31,32 JOBS=1``
+passed with these three verdicts in 402 s, after 5 minutes of builds of the
+unit benches. Rows 3 and 32 survived ``unit/mlse16:1`` (87 s and 95 s), and
+the proof of row 31 took 198 s of wall time. The other 29 rows were not run
+again with the new rows.
 
 .. list-table:: Kills per test
    :header-rows: 1
