@@ -11,11 +11,26 @@ setundef -undriven -anyseq
 
 # Same power-up state in both copies
 write_rtlil miter.il
-exec -expect-return 0 -- python3 share_init.py miter.il shared.il harness
+exec -expect-return 0 -- python3 share_init.py miter.il shared.il harness --rules qualified.txt
 design -reset
 read_rtlil shared.il
 hierarchy -top harness
 
-# Shared logic is merged
-opt -full
+# Shared logic is merged. Don't-care optimizations are kept off, because an
+# unreset flop may start at any value, except that twin flops with the same
+# input are merged, as the constraints above already start them equal. Each
+# round merges one more stage of a pipeline.
+opt -keepdc
+opt_merge
+opt -keepdc
+opt_merge
+opt -keepdc
+opt_merge
+opt -keepdc
+opt_merge
+opt -keepdc
+opt_merge
+opt -keepdc
+opt_merge
+opt -keepdc
 stat
