@@ -321,7 +321,7 @@ def run_proof(root, folder, test, timeout):
     log = os.path.join(folder, "proof.log")
     proof = os.path.join(root, test.proof)
     if test.bench == "sby":
-        command = ["sby", "-f", "--prefix", "proof", proof]
+        command = ["sby", "-f", "-j", "1", "--prefix", "proof", proof]
     else:
         command = ["eqy", "-f", "-j", "1", "-d", "proof", proof]
     status = call(command, log, timeout, folder)

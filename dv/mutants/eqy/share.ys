@@ -9,6 +9,9 @@ proc
 flatten
 setundef -undriven -anyseq
 
+# Memories become flops, so that their words are paired below
+memory
+
 # Same power-up state in both copies
 write_rtlil miter.il
 exec -expect-return 0 -- python3 share_init.py miter.il shared.il harness --rules qualified.txt
