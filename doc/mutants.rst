@@ -140,7 +140,7 @@ The shared register delay line ``fr_delay`` is placed in the top level with
 the other shared pieces, although ``fr_adapt`` also uses it. The RAM wrapper
 sits with the detector delay, which is its main user.
 
-The 30 lines are shared among the units in proportion to their sizes by the
+The 30 drawn lines are shared among the units in proportion to their sizes by the
 largest-remainder method with a floor of one. The quota of a unit is 30 times
 its size divided by the size of the whole RTL. Every unit first gets the whole
 part of its quota, and a unit whose whole part is zero gets one line. The
@@ -287,19 +287,34 @@ column of the table, and ``MUTANTS=1,2`` runs only the mutants named.
 4.1 Equivalence proofs
 ----------------------
 
-A SymbiYosys proof reads the module from both trees, renames them ``gold``
-and ``gate``, and joins them in a miter that asserts every output equal at
-every step. A proof can instead compare an output only while the field that
-qualifies it is set, and its comment then names the only reader of that
-output. Every input is free at every step, except that the reset is asserted
-at the first step. Both copies start from one arbitrary power-up state:
+A SymbiYosys proof reads the module from both trees and renames them
+``gold`` and ``gate``. Two ways of joining them are used:
+
+* ``miter.ys`` builds a miter that asserts every output equal at every step.
+* ``equiv.ys`` builds a lock-step miter. Every signal that has one name in
+  both copies is asserted equal at every step, and both copies read it from
+  the gold copy, so that they share their state while they agree. This
+  still proves the unshared copies equal, because the first step at which a
+  signal differs is caught by its own assertion. The signals that the fault
+  may change are listed in the proof's ``differ.txt`` and keep a copy each,
+  and an output that is read only with its qualifier is compared only while
+  the qualifier is set (``qualified.txt``). The comment of such a proof
+  names the only reader of that output.
+
+Every input is free at every step, except that the reset is asserted at the
+first step. Both copies start from one arbitrary power-up state:
 ``share_init.py`` constrains every flop without an asynchronous reset to
 start equal to its twin in the other copy. Flops with an asynchronous reset
 are left out, because at the first step their outputs show their reset
 values, and a constraint on them would contradict the fault and pass
-vacuously. Logic that both copies share is then merged, so the proof engine
-(``abc pdr``, which finds its own invariant) sees only the cone of the fault.
-A cover task shows that the constraints leave a run open past the reset.
+vacuously. A memory is mapped to flops first, so that it is paired too.
+Logic that both copies share is then merged, and twin flops with the same
+input are merged as well. The assertions are joined into one, so that the
+proof engine (``abc pdr``, which finds its own invariant) looks for one
+invariant of the cone of the fault. A cover task shows that the constraints
+leave a run open past the reset. An undecided or timed-out proof is an
+error, not a pass. Note that the merge also joins two unreset flops of one
+copy that have the same input, which assumes that they power up equal.
 
 .. list-table:: Equivalence proofs of the receiver
    :header-rows: 1
@@ -311,12 +326,13 @@ A cover task shows that the constraints leave a run open past the reset.
    * - ``sby/adapt_agc_active``
      - 31
      - 4 symbols a clock
-     - 166 s of processor time (270 s wall under load)
+     - 151 s of processor time, 302 s of wall time under load
 
-The proof of row 31 runs at 4 symbols a clock, because the flag and
-``pending_valid``, which qualifies it, are single flops at every size. With
-``pending_valid`` reset to 1 instead, the same proof fails with a
-counterexample in 25 s.
+The proofs of the FEC decoder's mutants in ``dv/fec/mutants/eqy`` use the
+same scripts. The proof of row 31 runs at 4 symbols a clock, because the
+flag and ``pending_valid``, which qualifies it, are single flops at every
+size. With ``pending_valid`` reset to 1 instead, the same proof fails with a
+counterexample in 19 s.
 
 5 Mutants
 =========
@@ -363,7 +379,7 @@ sit in the clock recovery files.
      - ``stage <= '0;``
      - ``stage <= '1;``
      - ``unit/mlse16:1``
-     - waived (section 6)
+     - waived (section 6.1)
    * - 4
      - ``detect``
      - control
@@ -717,8 +733,9 @@ Two checks were added, and both run in ``make test``:
 7 Results
 =========
 
-``make mutants JOBS=8`` passed on the RTL of commit 394a8b4 with
-29 mutants killed, none proved equivalent, 1 waived and none failed, and
+Before rows 31 and 32 were added, ``make mutants JOBS=8`` passed on the RTL
+of commit 394a8b4 with 29 mutants killed, none proved equivalent, 1 waived
+and none failed, and
 gave the same counts in the clean-clone CI run of commit a636172, after the
 clock recovery gained the line code of each word.
 Every unit's share runs in CI, because the tests of every unit pass, so no
@@ -726,7 +743,7 @@ share is still to come. The table below gives the kills of each test.
 
 With rows 31 and 32 the table holds 32 mutants, of which 29 are killed, 1 is
 proved equivalent and 2 are waived. ``make mutants MUTANTS=3,31,32 JOBS=1``
-passed with these three verdicts in 402 s, after 5 minutes of builds of the
+passed with these three verdicts in 402 s, after 11 minutes of builds of the
 unit benches. Rows 3 and 32 survived ``unit/mlse16:1`` (87 s and 95 s), and
 the proof of row 31 took 198 s of wall time. The other 29 rows were not run
 again with the new rows.
