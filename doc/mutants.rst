@@ -326,7 +326,7 @@ copy that have the same input, which assumes that they power up equal.
    * - ``sby/adapt_agc_active``
      - 31
      - 4 symbols a clock
-     - 151 s of processor time, 302 s of wall time under load
+     - 151 s of processor time
 
 The proofs of the FEC decoder's mutants in ``dv/fec/mutants/eqy`` use the
 same scripts. The proof of row 31 runs at 4 symbols a clock, because the
@@ -743,10 +743,10 @@ share is still to come. The table below gives the kills of each test.
 
 With rows 31 and 32 the table holds 32 mutants, of which 29 are killed, 1 is
 proved equivalent and 2 are waived. ``make mutants MUTANTS=3,31,32 JOBS=1``
-passed with these three verdicts in 402 s, after 11 minutes of builds of the
-unit benches. Rows 3 and 32 survived ``unit/mlse16:1`` (87 s and 95 s), and
-the proof of row 31 took 198 s of wall time. The other 29 rows were not run
-again with the new rows.
+passed with these three verdicts in 620 s, on one core while the load
+average of the machine was near 8. Rows 3 and 32 survived ``unit/mlse16:1``
+(98 s and 103 s), and the proof of row 31 took 396 s of wall time. The other
+29 rows were not run again with the new rows.
 
 .. list-table:: Kills per test
    :header-rows: 1
