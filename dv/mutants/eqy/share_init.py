@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # share_init.py
-# Starts both copies of a miter in one state
+# Constrains, shares and joins the checks of a miter
 # ============================================================================
 
 import argparse
