@@ -741,12 +741,12 @@ clock recovery gained the line code of each word.
 Every unit's share runs in CI, because the tests of every unit pass, so no
 share is still to come. The table below gives the kills of each test.
 
-With rows 31 and 32 the table holds 32 mutants, of which 29 are killed, 1 is
-proved equivalent and 2 are waived. ``make mutants MUTANTS=3,31,32 JOBS=1``
-passed with these three verdicts in 620 s, on one core while the load
-average of the machine was near 8. Rows 3 and 32 survived ``unit/mlse16:1``
-(98 s and 103 s), and the proof of row 31 took 396 s of wall time. The other
-29 rows were not run again with the new rows.
+With rows 31 and 32 the table holds 32 mutants. ``make mutants JOBS=2`` on
+two cores passed on the whole table with 29 mutants killed, 1 proved
+equivalent, 2 waived and none failed, in 772 s of mutant runs and 12 min 52 s
+in all, while the load average of the machine was near 8. The kills of each
+test are those of the table below. Rows 3 and 32 survived ``unit/mlse16:1``
+(83 s and 76 s), and the proof of row 31 took 264 s of wall time.
 
 .. list-table:: Kills per test
    :header-rows: 1
