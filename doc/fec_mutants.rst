@@ -205,8 +205,9 @@ nor waived, on a test that fails on the unchanged RTL, and on a proof that
 cannot run. At most two mutants may carry a waiver, each with its reason in
 the table.
 
-A mutant can name an equivalence proof as its test (``eqy/NAME`` for
-``dv/fec/mutants/eqy/NAME.eqy``). The proof reads the unchanged RTL from
+A mutant can name an equivalence proof as its test (``sby/NAME`` for
+``dv/fec/mutants/eqy/NAME.sby``), built as the receiver's proofs are
+(``doc/mutants.rst``, section 4.1). The proof reads the unchanged RTL from
 ``gold/`` and the copy from ``rtl/`` and must pass. ``make fec-mutants
 FEC_MUTANTS=1,3`` runs only the mutants named, and
 ``FEC_MUTANT_ARGS=--record`` writes each verdict into the result column of
@@ -278,7 +279,7 @@ line only opens the word's assignment pattern.
      - ``fr_fec_lock.sv:551``
      - ``tag_count   <= '0;``
      - ``tag_count   <= '1;``
-     - ``eqy/lock_tag_count``
+     - ``sby/lock_tag_count``
      - not proved (no proof file)
    * - 3
      - ``lock``
@@ -350,7 +351,7 @@ line only opens the word's assignment pattern.
      - ``fr_fec_chien.sv:119``
      - ``scan_index <= '0;``
      - ``scan_index <= '1;``
-     - ``eqy/chien_scan_index``
+     - ``sby/chien_scan_index``
      - not proved (no proof file)
    * - 12
      - ``correct``
@@ -366,7 +367,7 @@ line only opens the word's assignment pattern.
      - ``fr_fec_correct.sv:164``
      - ``pair_correctable <= '0;``
      - ``pair_correctable <= '1;``
-     - ``eqy/correct_pair_correctable``
+     - ``sby/correct_pair_correctable``
      - not proved (no proof file)
    * - 14
      - ``registers``
@@ -422,7 +423,7 @@ line only opens the word's assignment pattern.
      - ``fr_fec_align_ctrl.sv:44``
      - ``WAITING = 2'd0,``
      - ``WAITING = 2'd3,``
-     - ``eqy/align_state_code``
+     - ``sby/align_state_code``
      - not proved (no proof file)
    * - 21
      - ``gearbox``
@@ -527,7 +528,7 @@ table gives what became of each. No RTL was changed to lose a survivor.
      - Waived as equivalent (section 6.1)
    * - 2
      - The tag's count reset value is seen only while ``tag.valid`` is low.
-     - Equivalence proof ``eqy/lock_tag_count``
+     - Equivalence proof ``sby/lock_tag_count``
    * - 4
      - One window slot forms on the first edge after reset from the word
        registers, which have no reset.
@@ -539,7 +540,7 @@ table gives what became of each. No RTL was changed to lose a survivor.
    * - 11
      - The scan index is set to 0 with every key, and the error index that
        it feeds is read only with ``errors.valid``.
-     - Equivalence proof ``eqy/chien_scan_index``
+     - Equivalence proof ``sby/chien_scan_index``
    * - 12
      - The count stage takes one spurious word after reset. Every pair
        starts with its first word, whose count replaces the running sums,
@@ -549,7 +550,7 @@ table gives what became of each. No RTL was changed to lose a survivor.
    * - 13
      - The held decision flags are loaded with every pair's first word before
        any output or event reads them.
-     - Equivalence proof ``eqy/correct_pair_correctable``
+     - Equivalence proof ``sby/correct_pair_correctable``
    * - 15
      - ``restart`` is high while the registers are in reset, up to the first
        edge after release.
@@ -561,7 +562,7 @@ table gives what became of each. No RTL was changed to lose a survivor.
    * - 20
      - ``WAITING`` is encoded as 3 instead of 0, and the controller resets to
        it by name.
-     - Equivalence proof ``eqy/align_state_code``
+     - Equivalence proof ``sby/align_state_code``
    * - 30
      - The drawn function was removed.
      - Moved to the Chien unit's inverse (section 3.1) and killed by the
