@@ -64,7 +64,7 @@ make lint test elab coverage formal mutants
 | `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
 | `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, then the FEC decoder's proofs (`fec-formal`) |
-| `mutants` | 30 planted one-line RTL faults, shared among the units by size, on copies of `rtl/`, each against its quickest test (`doc/mutants.rst`) |
+| `mutants` | 32 planted one-line RTL faults on copies of `rtl/`, 30 shared among the units by size and 2 kept from the first draw, each against its quickest test or an equivalence proof (`doc/mutants.rst`), then the FEC decoder's 30 (`fec-mutants`, `doc/fec_mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 | `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
 
@@ -111,8 +111,8 @@ Each figure below names the make target that measured it.
 | MLSE branch terms lie in the ranges that the step proof assumes, for every `a` and sample | Proved (depth 1, the terms are combinational), with a cover task that reaches both ends of the product term and the top of the square term | `make formal` |
 | Monitor counters at the shipped widths (32 and 48 bits) count exactly up to the top count, saturate and hold, restart on a clear and snapshot atomically | Proved by k-induction (depth 2) with the increments of the 128- and 16-symbol builds, with a cover task on 4- and 5-bit counters that reaches saturation, a saturated snapshot and a clear from saturation | `make formal` |
 | DFE thresholds and post-cursor terms of every word come from the settings of that word | Proved by k-induction (depth 3) on the FFE and DFE at 4 symbols with the settings, valid words and datapath reset free, with a cover task | `make formal` |
-| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,711 of 1,711 lines and 510 of 510 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
-| Mutation test, 30 planted one-line RTL faults shared among the units by size (15 control, 15 datapath) | 29 killed by their tests and 1 waived as a reset value that no decision reads | `make mutants` |
+| Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,721 of 1,721 lines and 515 of 515 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
+| Mutation test, 32 planted one-line RTL faults (30 shared among the units by size, 15 control and 15 datapath, and 2 control faults kept from the first draw) | 29 killed by their tests, 1 proved equivalent and 2 waived as reset values that no decision reads | `make mutants` |
 | Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,155,013 cells (817,298 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 133 ps (`fr_cdr`), layout estimate 56 ps | `make synth` |
 | Synthesis at 16 symbols, same corner and clock | 178,721 cells and 4 macros, worst register-endpoint slack 142 ps (`fr_ffe`), layout estimate 71 ps | `make pnr` (its synthesis step, as `make synth SYNTH_SIZE=16`) |
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 191,484 cells (4 macros), 27,998 um2 of cells in a 53,741 um2 core (52.1%), every net routed, 0 router DRC violations, worst setup slack 738.7 ps at WC and 1,114.8 ps at BC, worst hold slack 50.3 ps at WC and 21.2 ps at BC, 7.3 min on four cores | `make pnr` |
@@ -151,7 +151,8 @@ missed target and every known weakness, one line each.
 | Jitter, ppm and fractional-phase sampling in the channel model | Weakness | Used only lightly (the ISI scenario carries 0.02 UI of sinusoidal jitter) |
 | Coverage at 128 symbols | Weakness | The 128-symbol top level runs without coverage, because coverage made its runs about 2.7 times slower. The 128-symbol unit testbenches add no line or branch to the 16-symbol builds, so the MLSE and slip stage benches at 128 carry only the cover points of MLSE blocks 1 to 7 (final-state ties and slips at their edges), and the adaptation and histogram benches at 128 carry no coverage |
 | Package functions in coverage | Weakness | Verilator places no coverage points in package functions, so `fr_pkg.sv` and `fr_regs_pkg.sv` are exercised but not measured |
-| Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent |
+| Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent, because a proof of `fr_mlse` at its smallest size is out of reach (the fault reaches every metric register of a block) |
+| Mutant 32 | Waived | It changes only the reset value of the MLSE line code that the first word reads at the first warm-up step of block 0, where every state starts with the same metric and `a` is 0, so no metric or decision changes. Not proved equivalent, for the reason given for mutant 3 |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
 | CI time on two cores | Missed target | The receiver's share of a two-core run is to be at most 60 minutes. The best of two attempts took 57 min 20 s before the 16 line-code runs at 128 symbols joined, and those add about 5 min 20 s (40 s each in the simulator, two at a time), so the share is about 63 minutes. The remaining large items are the 15 s floor of a 128-symbol run in the simulator and the 684 s build of the 128-symbol MLSE unit testbench |
 
