@@ -137,14 +137,14 @@ module fr_cdr_loop
   // negation sits ahead of the FREQ adder.
   always_comb begin
     vote_bits = '0;
-    if (vote_up) begin
+    if (entry_negative && !exit_sign) begin
       vote_bits = freq_sum_t'(fd_step);
-    end else if (vote_down) begin
+    end else if (!entry_negative && exit_sign) begin
       vote_bits = ~freq_sum_t'(fd_step);
     end
   end
 
-  assign vote_carry = vote_down;
+  assign vote_carry = !entry_negative && exit_sign;
 
   // --------------------------------------------------------------------------
   // Phase and frequency
@@ -178,13 +178,20 @@ module fr_cdr_loop
   freq_sum_t                 freq_wide;
   logic        [PHASE_W-1:0] phase_free;
   logic        [PHASE_W-1:0] phase_next;
+  logic        [ FREQ_W-1:0] freq_voted;
+  logic        [ FREQ_W-1:0] freq_kept;
   logic        [ FREQ_W-1:0] freq_next;
 
   assign freq_signed = $signed(freq);
   assign freq_wide   = freq_sum_t'(freq_signed);
   assign phase_free  = phase + PHASE_W'(phase_step_t'(freq_signed >>> FREQ_TO_PHASE));
   assign phase_next  = phase_free + PHASE_W'(proportional);
-  assign freq_next   = saturate(add_three(freq_wide, integral, vote_bits, vote_carry));
+
+  // The vote takes as long to settle as the adder, so the sums with and
+  // without FD_STEP are both formed and the vote only picks one of them.
+  assign freq_voted  = saturate(add_three(freq_wide, integral, vote_bits, vote_carry));
+  assign freq_kept   = saturate(add_three(freq_wide, integral, '0, 1'b0));
+  assign freq_next   = vote_counts ? freq_voted : freq_kept;
 
   // PHASE takes the system reset only and holds through a datapath reset, so
   // dp_rst_n acts here as a load enable.
