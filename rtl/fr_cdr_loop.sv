@@ -178,8 +178,8 @@ module fr_cdr_loop
   freq_sum_t                 freq_wide;
   logic        [PHASE_W-1:0] phase_free;
   logic        [PHASE_W-1:0] phase_next;
-  logic        [ FREQ_W-1:0] freq_voted;
-  logic        [ FREQ_W-1:0] freq_kept;
+  freq_sum_t                 freq_voted;
+  freq_sum_t                 freq_kept;
   logic        [ FREQ_W-1:0] freq_next;
 
   assign freq_signed = $signed(freq);
@@ -189,9 +189,9 @@ module fr_cdr_loop
 
   // The vote takes as long to settle as the adder, so the sums with and
   // without FD_STEP are both formed and the vote only picks one of them.
-  assign freq_voted  = saturate(add_three(freq_wide, integral, vote_bits, vote_carry));
-  assign freq_kept   = saturate(add_three(freq_wide, integral, '0, 1'b0));
-  assign freq_next   = vote_counts ? freq_voted : freq_kept;
+  assign freq_voted  = add_three(freq_wide, integral, vote_bits, vote_carry);
+  assign freq_kept   = add_three(freq_wide, integral, '0, 1'b0);
+  assign freq_next   = saturate(vote_counts ? freq_voted : freq_kept);
 
   // PHASE takes the system reset only and holds through a datapath reset, so
   // dp_rst_n acts here as a load enable.
