@@ -28,8 +28,8 @@ port buffers. The 16-symbol build is laid out by ``make pnr`` (section 4).
 =========
 
 The tables below give the figures that ``make synth`` printed for this
-release at 128 symbols, and that the synthesis step of ``make pnr`` (the same
-script as ``make synth SYNTH_SIZE=16``) printed at 16 symbols.
+release at 128 symbols, and that ``make synth SYNTH_SIZE=16`` (the synthesis
+step of ``make pnr``) printed at 16 symbols.
 
 .. list-table:: Synthesis at 128 symbols, slow corner, 2409 ps
    :header-rows: 1
@@ -38,44 +38,44 @@ script as ``make synth SYNTH_SIZE=16``) printed at 16 symbols.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,265
-     - 223
+     - 5,259
+     - 316
    * - ``fr_ingress``
-     - 60,791
-     - 191
+     - 61,011
+     - 227
    * - ``fr_ffe``
-     - 180,588
-     - 214
+     - 180,251
+     - 152
    * - ``fr_dfe``
-     - 54,812
-     - 482
+     - 54,957
+     - 484
    * - ``fr_decode``
-     - 2,070
-     - 1,555
+     - 2,069
+     - 1,556
    * - ``fr_prbs_check``
      - 2,146
-     - 498
+     - 481
    * - ``fr_cdr``
-     - 22,356
-     - 133
+     - 22,554
+     - 88
    * - ``fr_mlse``
-     - 817,298
-     - 143
+     - 816,391
+     - 156
    * - ``fr_adapt``
-     - 7,272
-     - 472
+     - 7,263
+     - 617
    * - ``fr_hist``
-     - 1,867
-     - 388
+     - 1,913
+     - 352
    * - Top-level glue and detector delay
-     - 548
-     - 380
+     - 551
+     - 361
    * - Total
-     - 1,155,013
-     - 133
+     - 1,154,365
+     - 88
 
-The layout estimate gave a worst slack of 56 ps at 128 symbols, and the run
-took 215 s on six threads. The glue holds the five register file macros of
+The layout estimate gave a worst slack of 9 ps at 128 symbols, and the run
+took 275 s on four threads. The glue holds the five register file macros of
 the detector delay, so the build carries nine macros in all.
 
 .. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
@@ -85,44 +85,44 @@ the detector delay, so the build carries nine macros in all.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,339
-     - 269
+     - 5,416
+     - 84
    * - ``fr_ingress``
-     - 11,767
-     - 231
+     - 11,759
+     - 215
    * - ``fr_ffe``
-     - 23,393
-     - 142
+     - 23,421
+     - 281
    * - ``fr_dfe``
-     - 7,380
-     - 894
+     - 7,346
+     - 1,075
    * - ``fr_decode``
-     - 260
-     - 1,548
+     - 269
+     - 1,365
    * - ``fr_prbs_check``
-     - 650
-     - 759
+     - 662
+     - 746
    * - ``fr_cdr``
-     - 3,473
-     - 400
+     - 3,629
+     - 320
    * - ``fr_mlse``
-     - 112,772
-     - 151
+     - 112,534
+     - 271
    * - ``fr_adapt``
-     - 4,135
-     - 538
+     - 4,127
+     - 516
    * - ``fr_hist``
-     - 1,230
-     - 363
+     - 1,225
+     - 136
    * - Top-level glue and detector delay
-     - 8,322
-     - 488
+     - 8,265
+     - 419
    * - Total
-     - 178,721
-     - 142
+     - 178,653
+     - 84
 
-The layout estimate gave a worst slack of 71 ps at 16 symbols, and the run
-took 57 s on four threads. The detector delay is held in flops at this size,
+The layout estimate gave a worst slack of 124 ps at 16 symbols, and the run
+took 47 s on four threads. The detector delay is held in flops at this size,
 and the four histogram macros are the only macros. The MLSE has one block at
 this size against eight at 128 symbols.
 
@@ -138,7 +138,9 @@ macro placement left a channel that the router could not clear. The reset
 nets are timed from placement on. A script (``syn/check_layout.py``) reads
 the flow's reports and fails on any miss or on a report it cannot read.
 
-The table below gives the figures that the check printed for this release.
+The table below gives the figures that the check printed on the RTL before
+the clock recovery gained its line-code hold and its two ``FREQ`` sums.
+``make pnr`` was not run again after those changes.
 
 .. list-table:: Layout of the 16-symbol build
    :header-rows: 1
@@ -196,13 +198,18 @@ each was fixed in the RTL with no change of latency.
 - The 48-bit PRBS bit counter of the register file (-28 ps) was built as a
   ripple chain. The counters now add the narrow increment to the low bits and
   increment the upper bits through a log-depth AND prefix.
+- ``fr_cdr`` (-38 ps at 16 symbols, after the line-code hold) took
+  ``CLOSE_WORDS`` through the closed-run compare and the rotation vote into
+  the ``FREQ`` add. The sums with and without ``FD_STEP`` are now both formed
+  from the entry and exit signs, the vote selects one, and a single
+  saturation follows.
 - The add-compare-select step of ``fr_mlse`` (-85 ps) read shared source
   registers with a fan-out of nine to ten. Every step now keeps its own copy
   of the four weighted terms of the observation, loaded a word ahead.
 
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
-units. The layout estimate of the whole 128-symbol build leaves 56 ps.
+units. The layout estimate of the whole 128-symbol build leaves 9 ps.
 
 5 FEC decoder
 =============
@@ -224,29 +231,29 @@ register endpoints with ideal clocks.
      - Worst slack (ps)
    * - ``fr_fec_regs``
      - 1
-     - 9,984
+     - 9,997
      - 0
-     - 318
+     - 360
    * - ``fr_fec_lock``
      - 4
-     - 9,577
+     - 9,585
      - 0
-     - 511
+     - 483
    * - ``fr_fec_deskew``
      - 1
-     - 23,782
+     - 23,808
      - 16
-     - 530
+     - 449
    * - ``fr_fec_gearbox``
      - 1
-     - 17,338
+     - 17,433
      - 0
-     - 159
+     - 363
    * - ``fr_fec_syndrome``
      - 2
      - 36,973
      - 0
-     - 237
+     - 230
    * - ``fr_fec_kes``
      - 2
      - 82,321
@@ -259,12 +266,12 @@ register endpoints with ideal clocks.
      - 129
    * - ``fr_fec_correct``
      - 1
-     - 12,392
+     - 12,726
      - 22
-     - 886
+     - 940
    * - Total
      -
-     - 582,728
+     - 583,231
      - 38
      - 129
 

@@ -28,6 +28,9 @@ rename fr_fec_lock gold
 read_slang --unroll-limit 100000 -D SYNTHESIS -D FR_FEC_LANES=2 -I rtl rtl/fr_pkg.sv rtl/fr_fec_pkg.sv rtl/fr_fec_lock.sv --top fr_fec_lock
 rename fr_fec_lock gate
 read_verilog -formal first_reset.v
+# The count is kept as a wire of its own, because the memory pass of
+# equiv.ys otherwise leaves it only as a part of the tag
+setattr -set keep 1 gold/w:tag_count gate/w:tag_count
 script equiv.ys
 
 [file harness.v]
