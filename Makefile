@@ -677,3 +677,4 @@ test: fec-test
 elab: fec-elab
 formal: fec-formal
 coverage: fec-coverage
+mutants: fec-mutants

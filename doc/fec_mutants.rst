@@ -280,7 +280,7 @@ line only opens the word's assignment pattern.
      - ``tag_count   <= '0;``
      - ``tag_count   <= '1;``
      - ``sby/lock_tag_count``
-     - not proved (no proof file)
+     - proved equivalent (section 6.2)
    * - 3
      - ``lock``
      - control
@@ -352,7 +352,7 @@ line only opens the word's assignment pattern.
      - ``scan_index <= '0;``
      - ``scan_index <= '1;``
      - ``sby/chien_scan_index``
-     - not proved (no proof file)
+     - proved equivalent (section 6.2)
    * - 12
      - ``correct``
      - control
@@ -368,7 +368,7 @@ line only opens the word's assignment pattern.
      - ``pair_correctable <= '0;``
      - ``pair_correctable <= '1;``
      - ``sby/correct_pair_correctable``
-     - not proved (no proof file)
+     - proved equivalent (section 6.2)
    * - 14
      - ``registers``
      - control
@@ -424,7 +424,7 @@ line only opens the word's assignment pattern.
      - ``WAITING = 2'd0,``
      - ``WAITING = 2'd3,``
      - ``sby/align_state_code``
-     - not proved (no proof file)
+     - proved equivalent (section 6.2)
    * - 21
      - ``gearbox``
      - datapath
@@ -576,15 +576,52 @@ reset or clear values of a pipeline flag whose effect every path to an
 output or assertion overwrites first, as argued above. Neither is proved by a
 tool, and each waiver can give way to a proof in ``dv/fec/mutants/eqy/``.
 
+6.2 Proofs
+----------
+
+Mutants 2, 11, 13 and 20 are proved equivalent by the lock-step proofs of
+``dv/fec/mutants/eqy/``, built as the receiver's (``doc/mutants.rst``,
+section 4.1). Each was checked once against a real fault in a scratch copy
+(a reset value of a valid flag, or a wrong reload), where it failed. The
+table below gives their sizes and run times in the last run of the step.
+
+.. list-table:: Equivalence proofs of the FEC decoder
+   :header-rows: 1
+
+   * - Proof
+     - Row
+     - Size
+     - Run time
+   * - ``sby/lock_tag_count``
+     - 2
+     - the lock, which has no lane-count parameter
+     - about 30 s
+   * - ``sby/chien_scan_index``
+     - 11
+     - 2 lanes, with the evaluation and the Forney inverse cut out as inputs
+       shared by both copies
+     - 66 s
+   * - ``sby/correct_pair_correctable``
+     - 13
+     - 2 lanes, with the data-delay RAM cut at its ports
+     - 391 s
+   * - ``sby/align_state_code``
+     - 20
+     - 2 lanes
+     - 3 s
+
+The Chien proof reads the two processes of the datapath without their
+bodies, and it stops with an error if an edit of ``fr_fec_chien.sv`` moves
+their first lines. A failing proof of this kind can end as an error of the
+proof tool rather than as a failure, because the tool cannot write the trace
+of the merged signals. It is never counted as a pass.
+
 7 Results
 =========
 
 ``make fec-mutants`` on the RTL of this revision ended with 24 mutants
-killed, none proved equivalent, 2 waived and 4 failed, so the step fails.
-The four failures are mutants 2, 11, 13 and 20, whose proof files were not
-yet in ``dv/fec/mutants/eqy/``, so each proof ended without a result. Every
-test passed on the unchanged RTL. The table below gives the kills of each
-test.
+killed, 4 proved equivalent, 2 waived and none failed. Every test passed on
+the unchanged RTL. The table below gives the kills of each test.
 
 .. list-table:: Kills per test
    :header-rows: 1
@@ -608,10 +645,9 @@ test.
    * - ``sim/regs4:1``
      - 6
 
-The run was timed with ``/usr/bin/time`` on two cores of the shared 8-core
-machine (``taskset -c 2,3 make fec-mutants JOBS=2``), while other jobs kept
-its load average between 15 and 19. The table below gives the figures. The
-time of the four proofs is not in them.
+The run was timed on two cores of the shared 8-core machine
+(``taskset -c 2,3 make fec-mutants JOBS=2``), while other jobs ran on the
+rest of it. The table below gives the figures.
 
 .. list-table:: Run time of make fec-mutants on two cores
    :header-rows: 1
@@ -619,10 +655,11 @@ time of the four proofs is not in them.
    * - Run
      - Wall time
      - Processor time (user and system)
-   * - All 30 mutants and the 10 unchanged tests
-     - 111 s
-     - 118 s
+   * - All 30 mutants (26 runs and 4 proofs) and the 10 unchanged tests
+     - 447 s
+     - 584 s
 
-The gearbox mutants take longest, 26 to 30 s each, and every other mutant
-takes 1 to 17 s. The first run of the table, on the Verilator benches with a
+The proof of mutant 13 takes longest, 391 s, and runs beside the others.
+The gearbox mutants take up to 30 s each, and every other mutant takes 1 to
+17 s. The first run of the table, on the Verilator benches with a
 fresh bench built in each copy, took 1,184 s.
