@@ -208,29 +208,42 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests against the C model (transmit side, encoder, independent decoder, alignment, counters), 28 tests at 4 lanes on 8 seeds (4 on 2 seeds), 10 at 2 lanes | All 218 runs and the model's self-test pass | `make test` (`fec-test-top`) |
+| Top-level tests against the C model (transmit side, encoder, independent decoder, alignment, counters), 36 tests at 4 lanes (24 on 8 seeds, 12 on 2), 14 at 2 lanes and the saturation test on a narrowed 2-lane build | All 239 runs and the model's self-test pass | `make test` (`fec-test-top`) |
 | Random errors of 0 to 15 symbols a codeword | Every codeword corrected | `make test` (`fec_random_errors`) |
 | 16 to 40 symbol errors | Every decoded codeword re-encoded and checked against the distance rule, flagged uncorrectable otherwise | `make test` (`fec_many_errors`, and `count_high` of the decoder unit testbench) |
 | Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
 | Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
 | Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
-| Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | 3 of 3 runs pass: every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run | `make test` (`fec-test-system`) |
+| Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | 3 of 3 runs pass: every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run. The same run also passes with every register of the five blocks started unknown | `make test` (`fec-test-system`) |
+| The same chain with 0 to 15 random symbol errors in every codeword, 16 to 23 more in some, and one lane 1,312 to 1,376 symbols ahead | 76 codewords restored and 6 flagged uncorrectable beyond 15 symbols, none miscorrected, every counter and the histogram equal to the model, a skew of 88 clocks read | `make test` (`fec_system_errors`) |
+| One lane at +200 ppm, which loses a symbol at every backward slip (receiver known issue) | The lane never locks and the decoder stays unaligned for four marker periods with no output, every lost symbol accounted for and `CNT_SLIP_BWD` equal to the slips | `make test` (`fec_system_fast`) |
+| Alignment protocol findings at the top level (last lane to lock leads, stale tags at a restart, a tag meeting the next marker, the FIFO bound and its overflow, attempts dropped by a restart or an unlock, the alignment delay) | 8 tests, 22 runs at 4 and 2 lanes, pass against the model: one skew error and the next marker aligned, no stale alignment, an overflow at 31 one-word gaps and none at 30, each drop at its clock, `ALIGNED` read 6 to 7 edges after the last marker check | `make test` (`fec_late_leader` and the other seven) |
+| Requests that meet (section 8.3 of the specification) at exact edges in the unit benches | RESTART one clock before, with and after the first and last tag, an unlock and the end of an uncorrectable run; counts one edge before, at and after a snapshot with and without a clear; status reads against changes; all pass | `make test` (`fec-unit-deskew`, `fec-test-regs`) |
 | Design review case F1 (lambda of degree 1 below a register length of 2) | Uncorrectable, data passed as received | `make test` (`short_locator`, `fec_syndrome_degree`) |
 | Unit testbenches of the marker lock, gearbox, deskew, registers and core | All pass at 4 and 2 lanes, and one run of each in the simulator | `make test` (`fec-test-lock`, `fec-test-gearbox`, `fec-unit-deskew`, `fec-test-regs`, `fec-test-smoke`) |
 | Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
 | Gearbox delivers every unit once and in order | Proved by k-induction (depth 2) at 2 lanes, with a cover task | `make formal` (`fec-formal-gearbox`) |
 | Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
 | Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
-| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 582,728 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
+| FEC line and branch coverage, merged over the Verilator runs of `make fec-test` (the two-lane top level and every FEC unit testbench at both lane counts) | 1,080 of 1,080 lines and 350 of 350 branches (100.0%) in every `rtl/fr_fec_*.sv` file after the exclusions of `dv/fec/cover/exclusions`, and 6 of 6 cover points hit | `make coverage` (`fec-coverage`) |
+| FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 447 s on two cores | `make mutants` (`fec-mutants`) |
+| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 
 ### Known issues
 
 | Item | Kind | Reason |
 |---|---|---|
-| FEC coverage and mutants | Not built | `fec-coverage` and `fec-mutants` are not yet part of `make coverage` and `make mutants`, so the FEC's lines, branches and planted faults are not measured |
+| FEC four-lane top-level coverage | Weakness | The four-lane top level runs without coverage, because coverage doubled its run time. A merge of the data of all its runs added no line, branch or cover hit beyond the two-lane top level and the four-lane unit benches |
+| FEC mutants 1 and 12 | Waived | Both change a pipeline value (a mark kept at a return to search, one count word after reset) that every path to an output overwrites before it is read, by argument. Not proved by a tool |
+| FEC mutant tests | Weakness | The FEC mutants run their tests in the simulator in four states, not in Verilator from a random start state, and `sim/deskew4:1` is not itself a run of `make fec-test` |
+| FEC proofs of mutants | Weakness | A failing lock-step proof can end as an error of the proof tool instead of a failure with a trace. It is never counted as a pass. The proof of mutant 13 takes 391 s, and the proofs assume that two unreset flops of one copy with the same input start equal |
+| Alignment tests at the tag limit | Weakness | No test drives tags at the 30-clock limit, because the lock's tag latency is fixed (6 to 7 clocks seen). The model's guard for status and overflow checks is 24 clocks, below that limit, and exact-edge rules are checked only in the unit benches |
+| Skew near 16 marker periods | Not tested | The behaviour stated in section 10 of the specification for a skew within `SKEW_WORDS` of 16 marker periods (about 3,300 clocks) is not run, for its length. The two-lane bench does not run the two FIFO tests |
+| RESTART against an overflow | Not tested | RESTART and a FIFO overflow in the same clock are not placed at an exact edge, because the bench cannot predict the overflow clock |
+| System test coverage of the line | Weakness | Errors are injected only as random symbol errors per codeword (no bursts, marker errors or line slips), the skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
 | FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. In the last clean-clone run on six cores of this machine its top-level runs took 1,027 s of run time and every FEC step passed, so the share is estimated near its 35-minute limit once coverage and mutants join |
 | Eight-core CI time | Not measured | The whole CI on eight cores, with the FEC decoder and the simulator runs of the receiver, was not timed with the machine otherwise idle |
 | FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
-| Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4), and nothing at the top level checks it |
+| Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
 | FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
