@@ -443,7 +443,8 @@ each finding with the tests that cover it.
      - A marker count modulo 16 in every marker, alignment only on equal
        counts, and an end of alignment after a programmable run of
        uncorrectable pairs
-     - ``fec_skew_max``, ``fec_skew_over``, ``fec_skew_period`` and
+     - ``fec_skew_max``, ``fec_skew_over``, ``fec_skew_period``,
+       ``fec_skew_near_marker`` (a tag that meets the next marker's) and
        ``fec_uncorrectable_run`` at the top level, the deskew unit testbench,
        and the message model of ``make model``
    * - F4
@@ -455,7 +456,9 @@ each finding with the tests that cover it.
        the pair being presented can end short (section 3)
      - ``fec_restart``, ``fec_dp_reset`` and ``fec_rst_n`` at every word of a
        pair, the gearbox unit testbench (ends of alignment after every word
-       index) and ``tb_fec_decoder`` ``discard`` and ``reset``
+       index), the deskew unit testbench (``RESTART`` one clock before, with
+       and after a tag, an unlock and the end of an uncorrectable run) and
+       ``tb_fec_decoder`` ``discard`` and ``reset``
    * - F5
      - A bit slip is found only after ``MARKER.LOSS`` markers, so up to 57
        pairs are decoded from a slipped lane
