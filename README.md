@@ -227,6 +227,7 @@ Each figure below names the make target that measured it.
 | Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
 | FEC line and branch coverage, merged over the Verilator runs of `make fec-test` (the two-lane top level and every FEC unit testbench at both lane counts) | 1,080 of 1,080 lines and 350 of 350 branches (100.0%) in every `rtl/fr_fec_*.sv` file after the exclusions of `dv/fec/cover/exclusions`, and 6 of 6 cover points hit | `make coverage` (`fec-coverage`) |
 | FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 447 s on two cores | `make mutants` (`fec-mutants`) |
+| The FEC decoder's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs) | Passed in 38 min 7 s with 64 min of processor time (target 35 minutes, missed), while the whole CI ran on the other six cores | `make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2` |
 | Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 
 ### Known issues
@@ -241,7 +242,7 @@ Each figure below names the make target that measured it.
 | Skew near 16 marker periods | Not tested | The behaviour stated in section 10 of the specification for a skew within `SKEW_WORDS` of 16 marker periods (about 3,300 clocks) is not run, for its length. The two-lane bench does not run the two FIFO tests |
 | RESTART against an overflow | Not tested | RESTART and a FIFO overflow in the same clock are not placed at an exact edge, because the bench cannot predict the overflow clock |
 | System test coverage of the line | Weakness | Errors are injected only as random symbol errors per codeword (no bursts, marker errors or line slips), the skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
-| FEC CI time on two cores | Not measured | The FEC's share of a two-core CI run is not measured. In the last clean-clone run on six cores of this machine its top-level runs took 1,027 s of run time and every FEC step passed, so the share is estimated near its 35-minute limit once coverage and mutants join |
+| FEC CI time on two cores | Missed target | The FEC decoder's share of a two-core run is to be at most 35 minutes. On a clean clone with two cores of this machine (`taskset -c 0,1 make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2`, empty HOME and cache, the other six cores running the whole CI) it passed in 38 min 7 s, with 64 min of processor time. A first cut of the builds and of the run order took the share without mutants from 28 min 33 s to 24 min 19 s, before the alignment, collision and system tests joined. The mutant step takes about 6 minutes, bounded by the 391 s proof of mutant 13, and the top-level runs take 815 s of run time |
 | Eight-core CI time | Not measured | The whole CI on eight cores, with the FEC decoder and the simulator runs of the receiver, was not timed with the machine otherwise idle |
 | FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
