@@ -243,7 +243,7 @@ Each figure below names the make target that measured it.
 | RESTART against an overflow | Not tested | RESTART and a FIFO overflow in the same clock are not placed at an exact edge, because the bench cannot predict the overflow clock |
 | System test coverage of the line | Weakness | Errors are injected only as random symbol errors per codeword (no bursts, marker errors or line slips), the skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
 | FEC CI time on two cores | Missed target | The FEC decoder's share of a two-core run is to be at most 35 minutes. On a clean clone with two cores of this machine (`taskset -c 0,1 make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2`, empty HOME and cache, the other six cores running the whole CI) it passed in 38 min 7 s, with 64 min of processor time. A first cut of the builds and of the run order took the share without mutants from 28 min 33 s to 24 min 19 s, before the alignment, collision and system tests joined. The mutant step takes about 6 minutes, bounded by the 391 s proof of mutant 13, and the top-level runs take 815 s of run time |
-| Eight-core CI time | Not measured | The whole CI on eight cores, with the FEC decoder and the simulator runs of the receiver, was not timed with the machine otherwise idle |
+| Eight-core CI time | Not measured | The whole CI, which aims at half an hour on eight cores, was not timed on eight idle cores. The last clean-clone run of `.ci/run` passed in 54 min 6 s on six cores of this machine (`taskset -c 2-7`), while the FEC decoder's two-core measurement ran on the other two |
 | FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
