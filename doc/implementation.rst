@@ -138,9 +138,7 @@ macro placement left a channel that the router could not clear. The reset
 nets are timed from placement on. A script (``syn/check_layout.py``) reads
 the flow's reports and fails on any miss or on a report it cannot read.
 
-The table below gives the figures that the check printed on the RTL before
-the clock recovery gained its line-code hold and its two ``FREQ`` sums.
-``make pnr`` was not run again after those changes.
+The table below gives the figures that the check printed for this release.
 
 .. list-table:: Layout of the 16-symbol build
    :header-rows: 1
@@ -148,25 +146,25 @@ the clock recovery gained its line-code hold and its two ``FREQ`` sums.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 191,484, of which 4 are macros
+     - 194,545, of which 4 are macros
    * - Cell area and core area
-     - 27,998 um2 and 53,741 um2 (52.1 percent)
+     - 28,169 um2 and 53,817 um2 (52.3 percent)
    * - Signal nets and unrouted nets
-     - 211,720 and 0
+     - 214,774 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 738.7 ps and 1,114.8 ps
+     - 736.2 ps and 1,103.1 ps
    * - Worst hold slack, WC and BC
-     - 50.3 ps and 21.2 ps
+     - 51.8 ps and 19.4 ps
    * - Flow run time
-     - 7.3 min on four cores
+     - 3.9 min on eight cores
 
 The equivalence check proves the synthesized and the routed netlist equal to
-the RTL from reset (``make pnr``), in about 4.5 min and 3.1 min on four
-threads. The synthesized netlist also passes a locked slicer-mode run against
-the model in the simulator, and from unknown state it leaves reset with every
-control output and every readable register known.
+the RTL from reset (``make pnr``, 10 min in all on eight cores). The
+synthesized netlist also passes a locked slicer-mode run against the model in
+the simulator, and from unknown state it leaves reset with every control
+output and every readable register known.
 
 4 Timing fixes
 ==============

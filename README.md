@@ -115,9 +115,9 @@ Each figure below names the make target that measured it.
 | Mutation test, 32 planted one-line RTL faults (30 shared among the units by size, 15 control and 15 datapath, and 2 control faults kept from the first draw) | 29 killed by their tests, 1 proved equivalent and 2 waived as reset values that no decision reads | `make mutants` |
 | Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,154,365 cells (816,391 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 88 ps (`fr_cdr`), layout estimate 9 ps | `make synth` |
 | Synthesis at 16 symbols, same corner and clock | 178,653 cells and 4 macros, worst register-endpoint slack 84 ps (`fr_regs`), layout estimate 124 ps | `make synth SYNTH_SIZE=16` (the synthesis step of `make pnr`) |
-| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, on the RTL before the clock recovery's line-code hold and its two `FREQ` sums | 191,484 cells (4 macros), 27,998 um2 of cells in a 53,741 um2 core (52.1%), every net routed, 0 router DRC violations, worst setup slack 738.7 ps at WC and 1,114.8 ps at BC, worst hold slack 50.3 ps at WC and 21.2 ps at BC, 7.3 min on four cores | `make pnr` |
-| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL, on the same earlier RTL | Both proved equal (exit 0) from reset, the synthesized netlist in about 4.5 min and the routed one in 3.1 min on four threads | `make pnr` |
-| Synthesized 16-symbol netlist in the simulator from unknown state, on the same earlier RTL | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
+| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 194,545 cells (4 macros), 28,169 um2 of cells in a 53,817 um2 core (52.3%), every net routed, 0 router DRC violations, worst setup slack 736.2 ps at WC and 1,103.1 ps at BC, worst hold slack 51.8 ps at WC and 19.4 ps at BC, flow 3.9 min and the whole target 10 min on eight cores | `make pnr` |
+| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset | `make pnr` |
+| Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
 | The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs), before the 16 line-code runs at 128 symbols were added | Passed in 57 min 20 s with 109 min of processor time, while other jobs ran on the machine (load average 7 to 13): lint 2 min 42 s, test 47 min 52 s (builds 14 min, runs 34 min), elaboration and coverage 10 s, proofs 2 min 13 s, mutants 4 min 25 s | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
@@ -136,7 +136,6 @@ missed target and every known weakness, one line each.
 | NRZ acquisition with `PAM4_ONLY` cleared at 128 symbols | Weakness | In the loop simulation 0 of 8 seeds lock in NRZ within 3,000 clocks at +-200 ppm with `PAM4_ONLY` cleared from the start, because NRZ passages last 4 to 6 words against `VOTE_WORDS` of 8. With a lower `VOTE_WORDS` the phase stalls about 0.3 UI off. `tb_cdr_line_code_toggle` therefore locks with the bit set and clears it before the first switch |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
 | Timing margin at 128 symbols | Weakness | Every unit keeps at least 88 ps at its register endpoints in `make synth` (`fr_cdr`, whose two `FREQ` sums cost 238 ps at this size while they gained 358 ps at 16 symbols), and the synthesis tool's layout estimate leaves 9 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
-| Layout after the clock recovery changes | Not run | `make pnr` was last run before the line-code hold and the two `FREQ` sums of `fr_cdr_loop`, so its layout, equivalence and netlist figures are of that RTL. The 16-symbol synthesis after the changes keeps 84 ps at every register endpoint (`make synth SYNTH_SIZE=16`) |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
 | MLSE proof | Weakness | The proofs cover one step of `fr_mlse_acs` and the ranges of the branch terms for every `a` and sample. How `fr_mlse` and `fr_mlse_block` form each step's inputs is checked in simulation by `a_step_bound`, `a_step_sources`, `a_step_squares` and `a_step_start`. A k-induction proof of the step inputs at 16 symbols did not finish within 5 minutes, and the block's decisions are not compared with a reference Viterbi |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
