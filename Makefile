@@ -474,19 +474,24 @@ COVER_OUT     := $(BUILD)/coverage
 COVER_EXCLUDE := dv/cover/exclusions
 COVER_REPORT  := dv/cover/fr_cover_report.py
 
+# $(call COVER_MERGE,OUT,DATA,OPTIONS,ARGUMENTS): merges every data file of
+# DATA into OUT/merged.dat, annotates the sources and runs the report with
+# OPTIONS, the merged data and ARGUMENTS, which fails the recipe below its bar
+COVER_MERGE = data=$$(ls $(2)/*.dat 2>/dev/null); \
+	if [ -z "$$data" ]; then echo "no coverage data in $(2)" >&2; exit 1; fi; \
+	$(VERILATOR_COVERAGE) --write $(1)/merged.dat $$data > $(1)/merge.log 2>&1 || \
+	  { cat $(1)/merge.log; exit 1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(1)/annotated --annotate-points \
+	  $(1)/merged.dat > $(1)/annotate.log 2>&1 || \
+	  { cat $(1)/annotate.log; exit 1; }; \
+	python3 $(COVER_REPORT) $(3) $(1)/merged.dat $(4) | tee $(1)/report.txt; \
+	exit $${PIPESTATUS[0]}
+
 coverage:
 	@if [ ! -s $(RESULTS) ]; then echo "no test results in $(RESULTS)" >&2; exit 1; fi
 	@rm -rf $(COVER_OUT); mkdir -p $(COVER_OUT); \
-	data=$$(ls $(COVER_DATA)/*.dat 2>/dev/null); \
-	if [ -z "$$data" ]; then echo "no coverage data in $(COVER_DATA)" >&2; exit 1; fi; \
-	$(VERILATOR_COVERAGE) --write $(COVER_OUT)/merged.dat $$data > $(COVER_OUT)/merge.log 2>&1 || \
-	  { cat $(COVER_OUT)/merge.log; exit 1; }; \
-	$(VERILATOR_COVERAGE) --annotate $(COVER_OUT)/annotated --annotate-points \
-	  $(COVER_OUT)/merged.dat > $(COVER_OUT)/annotate.log 2>&1 || \
-	  { cat $(COVER_OUT)/annotate.log; exit 1; }; \
-	python3 $(COVER_REPORT) $(COVER_OUT)/merged.dat $(RESULTS) $(COVER_DATA) $(COVER_EXCLUDE) \
-	  "$(COVER_BUILDS)" $(call RTL_LIST,128) $(call RTL_LIST,16) | tee $(COVER_OUT)/report.txt; \
-	exit $${PIPESTATUS[0]}
+	$(call COVER_MERGE,$(COVER_OUT),$(COVER_DATA),,$(RESULTS) $(COVER_DATA) $(COVER_EXCLUDE) \
+	  "$(COVER_BUILDS)" $(call RTL_LIST,128) $(call RTL_LIST,16))
 
 # ----------------------------------------------------------------------------
 # Proofs
