@@ -89,7 +89,8 @@ $(FEC_SYSTEM_FILES): $(FEC_SYSTEM_RX) $(FEC_SYSTEM_FEC)
 # bench exits 0, its log holds the line of a passed test and, in the
 # simulator, no line of a failed assertion or error. fec_system takes
 # the marker period at a RESTART before any lane word, and fec_system_late
-# only at the RESTART after the receivers have locked. fec_system_errors
+# only at the RESTART after the receivers have locked, with every lane in
+# confirm on the reset period. fec_system_errors
 # injects symbol errors on both sides of the correction limit and puts one
 # lane near the top of the skew window. fec_system_fast runs one lane at
 # +200 ppm, where every backward slip loses a symbol.

@@ -156,11 +156,16 @@ module tb_fec_system;
   localparam int FAST_PPM         = 200;
   localparam int UNALIGNED_CHECK  = 4 * PERIOD_CLOCKS;
 
+  // First marker on pair 11, about 1,010 clocks into the run and after every
+  // receiver of the suite's seeds has locked, so that the alignment after the
+  // RESTART starts at it and not one marker period later
+  localparam int MARKER_PHASE   = 11;
+
   // Bring-up and run lengths in clocks
   localparam int RESET_CLOCKS   = 4;
   localparam int LOCK_LIMIT     = 6000;
-  localparam int LOCK_HOLD      = 3000;
   localparam int SETTLE_CLOCKS  = 500;
+  localparam int CONFIRM_LIMIT  = 2 * PERIOD_CLOCKS;
   localparam int ALIGN_LIMIT    = 6 * PERIOD_CLOCKS;
   localparam int MINIMUM_PAIRS  = 2 * AM_PERIOD;
   localparam int SNAPSHOT_DELAY = 8;
@@ -225,6 +230,7 @@ module tb_fec_system;
   localparam logic [31:0] FEC_CNT_CLEAR            = 32'h2;
   localparam logic [31:0] FEC_STATUS_ALIGNED       = 32'h1;
   localparam logic [31:0] FEC_STATUS_ALL           = 32'h7;
+  localparam int          LOCK_CONFIRM             = 1;
   localparam int          LOCK_LOCKED              = 2;
 
   // Order of the expected counters in the C side
@@ -466,6 +472,7 @@ module tb_fec_system;
     system = fr_system_new(int'(seed), fr_fec_pkg::DECODE_LATENCY);
     if (system == null) stop("FEC model did not start");
     system_set("am_period", -1, AM_PERIOD);
+    system_set("marker_phase", -1, MARKER_PHASE);
     for (int p = 0; p < RECEIVERS; p++) begin
       receiver[p] = fr_model_new(SYMBOLS, GROUPS, int'(seed) * 16 + p);
       if (receiver[p] == null) stop("receiver model did not start");
@@ -630,7 +637,9 @@ module tb_fec_system;
     locked_edge[p] = edge_count;
     $display("tb: receiver %0d locked %0d clocks after takeover", p,
              locked_edge[p] - takeover_edge[p]);
+  endtask
 
+  task automatic track(int p);
     wait_until(locked_edge[p] + SETTLE_CLOCKS);
     fr_system_track(system, p);
   endtask
@@ -758,6 +767,30 @@ module tb_fec_system;
     require(status == FEC_STATUS_ALL, $sformatf("STATUS 0x%0h when aligned, 0x7 expected", status));
     $display("tb: aligned %0d clocks after RESTART (%.2f marker periods)",
              aligned_edge - restart_edge, real'(aligned_edge - restart_edge) / PERIOD_CLOCKS);
+  endtask
+
+  // Every lane must have found a marker on the reset period and be waiting
+  // in confirm for the next one, 1,024 pairs on, when the RESTART brings in
+  // the short period
+  task automatic wait_confirm();
+    logic [31:0] status;
+    int          confirming;
+    int          limit;
+    limit = 0;
+    foreach (locked_edge[p]) if (locked_edge[p] > limit) limit = locked_edge[p];
+    limit += CONFIRM_LIMIT;
+    do begin
+      if (edge_count > limit) begin
+        stop($sformatf(
+             "not every lane in confirm %0d clocks after the receivers locked", CONFIRM_LIMIT));
+      end
+      wait_clocks(range(20, 60));
+      confirming = 0;
+      for (int p = 0; p < RECEIVERS; p++) begin
+        read(FEC_PORT, FEC_LANE_STATUS + 13'(4 * p), status);
+        if (status[1:0] == 2'(LOCK_CONFIRM)) confirming++;
+      end
+    end while (confirming < RECEIVERS);
   endtask
 
   task automatic show_lane_status();
@@ -954,7 +987,18 @@ module tb_fec_system;
       bring_up(2);
       bring_up(3);
     join
-    foreach (takeover_edge[p]) wait_until(takeover_edge[p] + LOCK_HOLD);
+    fork
+      track(0);
+      track(1);
+      track(2);
+      track(3);
+    join_none
+
+    // The RESTART follows the locks at once, or in fec_system_late once every
+    // lane is in confirm. The first pair checked leaves the decoder at least
+    // three marker periods later, past the 3,000 clocks after takeover in
+    // which the receiver's lock target lets the loop settle.
+    if (late_period) wait_confirm();
     checking = 1'b1;
     show_lane_status();
     restart();
