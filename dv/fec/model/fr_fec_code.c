@@ -14,7 +14,13 @@
 static gf_t exp_table[2 * FEC_FIELD_ORDER];
 static int log_table[FEC_FIELD_ORDER + 1];
 static gf_t generator[FEC_PARITY + 1];
+static int generator_log[FEC_PARITY + 1];
 static int ready;
+
+/* Product with a factor given by its logarithm, 0 <= factor_log < 1023 */
+static inline gf_t mul_log(gf_t a, int factor_log) {
+  return a ? exp_table[log_table[a] + factor_log] : 0;
+}
 
 static void generator_init(void) {
   memset(generator, 0, sizeof generator);
@@ -24,6 +30,7 @@ static void generator_init(void) {
     for (int d = i + 1; d > 0; d--) generator[d] = generator[d - 1] ^ gf_mul(root, generator[d]);
     generator[0] = gf_mul(root, generator[0]);
   }
+  for (int d = 0; d <= FEC_PARITY; d++) generator_log[d] = log_table[generator[d]];
 }
 
 void gf_init(void) {
@@ -77,20 +84,28 @@ void rs_encode(const gf_t *message, gf_t *codeword) {
   memset(remainder, 0, sizeof remainder);
   for (int i = 0; i < FEC_K; i++) {
     gf_t feedback = message[i] ^ remainder[FEC_PARITY - 1];
-    for (int d = FEC_PARITY - 1; d > 0; d--) {
-      remainder[d] = remainder[d - 1] ^ gf_mul(feedback, generator[d]);
-    }
-    remainder[0] = gf_mul(feedback, generator[0]);
     codeword[i] = message[i];
+    if (!feedback) {
+      memmove(remainder + 1, remainder, (FEC_PARITY - 1) * sizeof *remainder);
+      remainder[0] = 0;
+      continue;
+    }
+
+    /* Every generator coefficient is nonzero, so the products are taken in
+     * the log domain with the feedback's logarithm found once */
+    int feedback_log = log_table[feedback];
+    for (int d = FEC_PARITY - 1; d > 0; d--) {
+      remainder[d] = remainder[d - 1] ^ exp_table[feedback_log + generator_log[d]];
+    }
+    remainder[0] = exp_table[feedback_log + generator_log[0]];
   }
   for (int d = 0; d < FEC_PARITY; d++) codeword[FEC_K + FEC_PARITY - 1 - d] = remainder[d];
 }
 
 void rs_syndromes(const gf_t *word, gf_t *syndrome) {
   for (int j = 0; j < FEC_PARITY; j++) {
-    gf_t root = gf_pow_alpha(j);
     gf_t sum = 0;
-    for (int i = 0; i < FEC_N; i++) sum = gf_mul(sum, root) ^ word[i];
+    for (int i = 0; i < FEC_N; i++) sum = mul_log(sum, j) ^ word[i];
     syndrome[j] = sum;
   }
 }
@@ -113,7 +128,10 @@ int rs_distance(const gf_t *a, const gf_t *b) {
  * ------------------------------------------------------------------------- */
 static gf_t poly_eval(const gf_t *poly, int degree, gf_t x) {
   gf_t sum = 0;
-  for (int d = degree; d >= 0; d--) sum = gf_mul(sum, x) ^ poly[d];
+  int x_log;
+  if (!x) return poly[0];
+  x_log = log_table[x];
+  for (int d = degree; d >= 0; d--) sum = mul_log(sum, x_log) ^ poly[d];
   return sum;
 }
 

@@ -101,6 +101,20 @@ static inline uint64_t bits_get(const uint64_t *v, long i, int n) {
   return n >= 64 ? x : x & ((1ULL << n) - 1);
 }
 
+/* The n low bits of x to position i, n at most 64; v must hold one limb past
+ * the last bit when the field crosses a limb */
+static inline void bits_put(uint64_t *v, long i, uint64_t x, int n) {
+  long limb = i >> 6;
+  int shift = (int)(i & 63);
+  uint64_t mask = n >= 64 ? ~0ULL : (1ULL << n) - 1;
+  x &= mask;
+  v[limb] = (v[limb] & ~(mask << shift)) | (x << shift);
+  if (shift + n > 64) {
+    int spill = 64 - shift;
+    v[limb + 1] = (v[limb + 1] & ~(mask >> spill)) | (x >> spill);
+  }
+}
+
 /* ----------------------------------------------------------------------------
  * Random numbers, splitmix64
  * ------------------------------------------------------------------------- */

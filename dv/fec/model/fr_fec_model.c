@@ -572,8 +572,8 @@ static void read_step(fec_model_t *m) {
     uint64_t limbs[2 * FEC_WORD_LIMBS + 1];
     uint64_t *gather = m->gather[m->read_logical[p]];
     window(&m->lane[p], m->read_base[p] + m->reads, limbs);
-    for (int i = 0; i < FEC_WORD_BITS; i++) {
-      bit_put(gather, m->gathered + i, bit_get(limbs, m->read_offset[p] + i));
+    for (int i = 0; i < FEC_WORD_BITS; i += 64) {
+      bits_put(gather, m->gathered + i, bits_get(limbs, m->read_offset[p] + i, 64), 64);
     }
   }
   m->gathered += FEC_WORD_BITS;
@@ -582,8 +582,9 @@ static void read_step(fec_model_t *m) {
 
   complete_pair(m, m->align_state != ALIGN_ALIGNED);
   for (int l = 0; l < m->lanes; l++) {
-    for (int i = 0; i < m->gathered - lane_bits; i++) {
-      bit_put(m->gather[l], i, bit_get(m->gather[l], lane_bits + i));
+    for (int i = 0; i < m->gathered - lane_bits; i += 64) {
+      int n = m->gathered - lane_bits - i < 64 ? m->gathered - lane_bits - i : 64;
+      bits_put(m->gather[l], i, bits_get(m->gather[l], lane_bits + i, n), n);
     }
   }
   m->gathered -= lane_bits;

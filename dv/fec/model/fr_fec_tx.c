@@ -238,10 +238,15 @@ const fec_tx_pair_t *tx_pair(fec_model_t *m, long n) {
  * Physical streams
  * ------------------------------------------------------------------------- */
 static void stream_put(fec_stream_t *stream, unsigned value, int bits) {
-  for (int i = 0; i < bits; i++) {
+  uint64_t rest = value;
+  while (bits > 0) {
     long position = stream->produced % STREAM_BITS;
-    bit_put(stream->buffer, position, (int)((value >> i) & 1));
-    stream->produced++;
+    int n = bits;
+    if (position + n > STREAM_BITS) n = (int)(STREAM_BITS - position);
+    bits_put(stream->buffer, position, rest, n);
+    rest >>= n;
+    stream->produced += n;
+    bits -= n;
   }
 }
 
@@ -300,15 +305,11 @@ static void stream_fill(fec_model_t *m, int p, long bits_ahead) {
   }
 }
 
+/* Words are consumed whole from position 0, so a word starts on a limb and
+ * never wraps inside one */
 static void stream_word(fec_stream_t *stream, uint64_t *word) {
-  for (int limb = 0; limb < FEC_WORD_LIMBS; limb++) {
-    uint64_t value = 0;
-    for (int i = 0; i < 64; i++) {
-      long position = (stream->consumed + limb * 64 + i) % STREAM_BITS;
-      value |= (uint64_t)bit_get(stream->buffer, position) << i;
-    }
-    word[limb] = value;
-  }
+  long first = (stream->consumed % STREAM_BITS) / 64;
+  memcpy(word, &stream->buffer[first], FEC_WORD_LIMBS * sizeof *word);
 }
 
 static int stream_marked(const fec_stream_t *stream, long first, long last) {
