@@ -26,6 +26,7 @@ class fr_fec_tb_env;
   event                cycle_done;
   bit                  rst_request;
   fr_fec_tb_apb_item   apb_queue       [$];
+  fr_fec_tb_apb_item   queued          [$];
   int                  watchdog_limit;
 
   // Results
@@ -129,6 +130,21 @@ class fr_fec_tb_env;
     item = post(1'b0, addr, '0);
     finish(item);
     data = item.rdata;
+  endtask
+
+  // Queued transfers keep their order and their idle clocks, but lose the
+  // clock that a test waiting on each one would add before the next
+  function void queue_write(addr_t addr, data_t data, strb_t strb = 4'hF);
+    queued.push_back(post(1'b1, addr, data, strb));
+  endfunction
+
+  function void queue_read(addr_t addr);
+    queued.push_back(post(1'b0, addr, '0));
+  endfunction
+
+  task finish_queued();
+    foreach (queued[i]) finish(queued[i]);
+    queued.delete();
   endtask
 
   // A write that lands exactly at the given edge, at least three edges on
@@ -298,23 +314,27 @@ class fr_fec_tb_env;
 
   // The block's output settles for a decode latency and more
   task settle();
-    cycles(LATENCY_LIMIT + PAIR_WORDS + 8);
+    cycles(SETTLE_CLOCKS);
   endtask
 
   // ==========================================================================
   // Register checks
   // ==========================================================================
   task check_status();
-    data_t value;
-    read(STATUS, value);
-    for (int p = 0; p < LANES; p++) read(LANE_STATUS + addr_t'(4 * p), value);
+    queue_read(STATUS);
+    for (int p = 0; p < LANES; p++) queue_read(LANE_STATUS + addr_t'(4 * p));
+    finish_queued();
   endtask
 
   // Snapshot, then every counter read back
   task check_counters(bit clear = 1'b0);
+    write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
+    read_snapshot();
+  endtask
+
+  task read_snapshot();
     addr_t list  [$];
     data_t value;
-    write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
     counter_addresses(list);
     foreach (list[i]) read(list[i], value);
   endtask
@@ -366,9 +386,9 @@ class fr_fec_tb_env;
             "%0d pairs presented, at least %0d expected", board.pairs, minimum_pairs));
     require(checks >= minimum_checks, $sformatf("%0d checks made", checks));
     $display(
-        "tb: %0d pairs (%0d words, %0d cut, %0d left out), %0d transfers, %0d checks, %0d model pairs",
+        "tb: %0d pairs (%0d words, %0d cut, %0d left out), %0d transfers, %0d checks, %0d model pairs, %0d edges",
         board.pairs, board.words_seen, board.cut_pairs, board.skipped, transfers, checks,
-        fec_model_get(model, "pairs_made", 0));
+        fec_model_get(model, "pairs_made", 0), edge_count);
     if (failures == 0) $display("TEST PASSED %s %0d", test_name, seed);
     else $display("TEST FAILED %s %0d (%0d errors)", test_name, seed, failures);
   endfunction

@@ -119,6 +119,7 @@ package fr_fec_tb_pkg;
   localparam int RESTART_GUARD = 8;
   localparam int DP_RESET_GUARD = 4;
   localparam int LATENCY_LIMIT = DECODE_LATENCY + 2 * LANE_GUARD;
+  localparam int SETTLE_CLOCKS = LATENCY_LIMIT + PAIR_WORDS + 8;
 
   // Longest time from the word that completes a marker window to its tag
   localparam int TAG_LIMIT = FIFO_DEPTH - SKEW_WORDS - 2;

@@ -59,10 +59,14 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     wait_pairs(board.pairs + pairs_wanted, pairs_wanted * 2 * PAIR_WORDS * 2 + 600);
   endtask
 
+  // The output settles while the registers are read, so that every pair
+  // whole before the checks has been presented or found overdue at the end
   task final_checks();
-    settle();
+    int settled_edge;
+    settled_edge = edge_count + SETTLE_CLOCKS;
     check_status();
     check_counters();
+    while (edge_count < settled_edge) @(cycle_done);
   endtask
 
   // Position within the pair presented at an edge, or -1 between pairs
@@ -239,48 +243,48 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   task test_registers();
     addr_t list[$];
     addr_t unmapped[$];
-    data_t value;
 
     reset_block();
     mapped_addresses(list);
-    foreach (list[i]) read(list[i], value);
+    foreach (list[i]) queue_read(list[i]);
 
     // Read-write fields with strobes
     repeat (40) begin
       addr_t target;
       target = list[rng.range(0, 5)];
       if (target == CTRL) begin
-        write(CTRL, rng.next32() & ~(CTRL_DP_RESET | CTRL_RESTART), strb_t'(rng.range(0, 15)));
+        queue_write(CTRL, rng.next32() & ~(CTRL_DP_RESET | CTRL_RESTART),
+                    strb_t'(rng.range(0, 15)));
       end else begin
-        write(target, rng.next32(), strb_t'(rng.range(0, 15)));
+        queue_write(target, rng.next32(), strb_t'(rng.range(0, 15)));
       end
-      read(target, value);
+      queue_read(target);
     end
-    write(AM_PERIOD, AM_PERIOD_MIN - 1);
-    write(AM_PERIOD, 0);
-    write(AM_PERIOD, AM_PERIOD_MIN);
-    write(AM_PERIOD, 32'hFFFF_F000 | AM_PERIOD_MAX);
-    write(AM_PERIOD, 0, 4'b0010);
-    write(AM_PERIOD, 0, 4'b0001);
-    write(AM_PERIOD, 32'h0000_0100, 4'b0010);
-    write(AM_PERIOD, 0, 4'b0001);
-    read(AM_PERIOD, value);
-    write(MARKER, 32'h0003_0003);
-    write(MARKER, 32'h0000_0203);
-    write(MARKER, 32'h0001_010F);
-    write(MARKER, 32'h0000_0000, 4'b0100);
-    write(MARKER, 32'h0000_0000, 4'b0010);
-    write(MARKER, 32'hFFFF_FFFF);
-    read(MARKER, value);
-    write(CNT_CTRL, 32'hFFFF_FFFF);
-    read(CNT_CTRL, value);
-    write(CTRL, CTRL_RESTART | CTRL_CORRECT | CTRL_INDICATE);
-    read(CTRL, value);
+    queue_write(AM_PERIOD, AM_PERIOD_MIN - 1);
+    queue_write(AM_PERIOD, 0);
+    queue_write(AM_PERIOD, AM_PERIOD_MIN);
+    queue_write(AM_PERIOD, 32'hFFFF_F000 | AM_PERIOD_MAX);
+    queue_write(AM_PERIOD, 0, 4'b0010);
+    queue_write(AM_PERIOD, 0, 4'b0001);
+    queue_write(AM_PERIOD, 32'h0000_0100, 4'b0010);
+    queue_write(AM_PERIOD, 0, 4'b0001);
+    queue_read(AM_PERIOD);
+    queue_write(MARKER, 32'h0003_0003);
+    queue_write(MARKER, 32'h0000_0203);
+    queue_write(MARKER, 32'h0001_010F);
+    queue_write(MARKER, 32'h0000_0000, 4'b0100);
+    queue_write(MARKER, 32'h0000_0000, 4'b0010);
+    queue_write(MARKER, 32'hFFFF_FFFF);
+    queue_read(MARKER);
+    queue_write(CNT_CTRL, 32'hFFFF_FFFF);
+    queue_read(CNT_CTRL);
+    queue_write(CTRL, CTRL_RESTART | CTRL_CORRECT | CTRL_INDICATE);
+    queue_read(CTRL);
 
     // Read-only and unmapped addresses, and ignored low address bits
     foreach (list[i]) begin
-      if (i >= 4 && list[i] != CNT_CTRL) write(list[i], rng.next32());
-      read(list[i] | addr_t'(rng.range(1, 3)), value);
+      if (i >= 4 && list[i] != CNT_CTRL) queue_write(list[i], rng.next32());
+      queue_read(list[i] | addr_t'(rng.range(1, 3)));
     end
     unmapped = '{13'h018, 13'h01C, 13'h0FC, 13'h1C4, 13'h1FFC, 13'h0800, 13'h1000, 13'h0400};
     for (int p = LANES; p < 8; p++) begin
@@ -296,9 +300,10 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     end
     foreach (unmapped[i]) begin
       if (is_mapped(unmapped[i])) continue;
-      write(unmapped[i], rng.next32());
-      read(unmapped[i], value);
+      queue_write(unmapped[i], rng.next32());
+      queue_read(unmapped[i]);
     end
+    finish_queued();
 
     // Snapshot and clear under traffic
     random_lanes(SKEW_WORDS - 1, physical);
@@ -312,8 +317,9 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     align_and_pairs(10);
     check_counters();
     cycles(rng.range(20, 60));
-    foreach (list[i]) if (i >= 6) read(list[i], value);
-    write(CNT_CTRL, CNT_CTRL_CLEAR);
+    foreach (list[i]) if (i >= 6) queue_read(list[i]);
+    queue_write(CNT_CTRL, CNT_CTRL_CLEAR);
+    finish_queued();
     cycles(rng.range(5, 40));
     check_counters();
     check_counters(1'b1);
@@ -453,9 +459,12 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       wait_quiet(RESTART_GUARD + 8, 2000);
       rst_request = 1'b1;
       wait_ready();
-      check_counters();
+
+      // Snapshot at release, read back while the lanes search
+      write(CNT_CTRL, CNT_CTRL_SNAPSHOT);
       apply_settings(settings);
       quiet_restart();
+      read_snapshot();
       align_and_pairs(4);
     end
     require_positions(hits, "rst_n");
