@@ -46,25 +46,32 @@ $(FEC_SELFTEST): dv/fec/model/fr_fec_selftest.c $(FEC_MODEL_LIB)
 # ----------------------------------------------------------------------------
 # Four lanes from the product list and two from the small one. A third
 # bench takes the small list with every counter narrowed to 8 bits, so that
-# the saturation test reaches the maximum of each in a short run. It runs
-# only that test, so it is compiled without optimization. At -O1 the
-# four-lane bench compiled in about two thirds of the processor time of -O2,
-# and its runs took about 5% longer, which is less than the build saved.
+# the saturation test reaches the maximum of each in a short run.
 FEC_TB_SIZES   := 4 2 2s
 FEC_RTL_2s      = $(FEC_RTL_2)
 FEC_DEFINES_2s := +define+FR_FEC_COUNT_W=8 +define+FR_FEC_TB_COUNT_W=8
+
+# Each level gives the least processor time for its build and runs together.
+# The four-lane bench runs most of the clocks, and -O2 compiled it in about
+# 1.8 times the time of -O1 to save 1% to 4% of its runs. The two-lane bench
+# compiles at -Og in about four fifths of the time of -O1, and its runs take up
+# to about 8% longer. The narrowed bench runs twice as fast at -Og as at -O0,
+# for about a tenth more compile time.
 FEC_OPT        ?= -O1
 FEC_OPT_4      := $(FEC_OPT)
-FEC_OPT_2      := $(FEC_OPT)
-FEC_OPT_2s     := -O0
+FEC_OPT_2      := -Og
+FEC_OPT_2s     := -Og
 
 # Verilator's runtime library is compiled again in every build. Every FEC
 # bench compiles it with the same flags as the receiver's benches, so that
 # the compiler cache serves the repeats.
 FEC_OPT_GLOBAL := -O1
 
+# Functions are split at 2000 statements, which cut the compile of the
+# four-lane bench by about 10% with the same instructions executed in a run
 FEC_VERILATE = $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal \
                --x-assign unique --x-initial unique --top-module fr_fec_tb \
+               --output-split-cfuncs 2000 \
                -Mdir $(FEC_BUILD)/tb$(1) -o Vtb $(FEC_DEFINES_$(1)) $(call FEC_COVER_OPTS,tb$(1)) \
                -f $(FEC_RTL_$(1)) $(FEC_MACROS) -f $(FEC_TB_LIST) \
                $(abspath $(FEC_MODEL_LIB)) -LDFLAGS -lm \
