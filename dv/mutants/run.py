@@ -313,27 +313,44 @@ def run_test(builds, folder, test, timeout):
     return f"exit {status} without a failed check, see {log}"
 
 
+def proof_tasks(proof, folder):
+    """Lists the tasks of a SymbiYosys proof, which is empty for a proof without any."""
+    listing = subprocess.run(["sby", "--dumptasks", proof], cwd=folder, capture_output=True,
+                             text=True, check=False)
+    if listing.returncode != 0:
+        raise RuntimeError(f"the tasks of {proof} cannot be listed")
+    return listing.stdout.split()
+
+
 def run_proof(root, folder, test, timeout):
     """Proves the copy equal to the unchanged RTL, which the proof reads from gold/.
 
     An eqy proof compares the two designs by eqy. A SymbiYosys proof reads
     both into a miter of its own and runs from the copy folder, because its
-    file list names gold/, rtl/ and dv/ there.
+    file list names gold/, rtl/ and dv/ there. Each of its tasks is a call of
+    its own, because sby -j 1 was seen to wait for ever to start the next
+    task after a task whose base case had failed.
     """
     os.symlink(os.path.join(root, "rtl"), os.path.join(folder, "gold"))
     log = os.path.join(folder, "proof.log")
     proof = os.path.join(root, test.proof)
     if test.bench == "sby":
         command = ["sby", "-f", "-j", "1", "--prefix", "proof", proof]
+        commands = [command + [task] for task in proof_tasks(proof, folder)] or [command]
     else:
-        command = ["eqy", "-f", "-j", "1", "-d", "proof", proof]
-    status = call(command, log, timeout, folder)
-    if status is None:
-        return f"proof time-out after {timeout} s, see {log}"
+        commands = [["eqy", "-f", "-j", "1", "-d", "proof", proof]]
+    deadline = time.monotonic() + timeout
+    for command in commands:
+        status = call(command, log, max(1, round(deadline - time.monotonic())), folder)
+        if status is None:
+            return f"proof time-out after {timeout} s, see {log}"
+        if status != 0:
+            break
     # Every task of a proof, its cover included, must pass
     with open(log, encoding="utf-8", errors="replace") as output:
         verdicts = re.findall(r"DONE \((\w+), rc=(\d+)\)", output.read())
-    proved = bool(verdicts) and all(verdict == ("PASS", "0") for verdict in verdicts)
+    proved = (len(verdicts) >= len(commands)
+              and all(verdict == ("PASS", "0") for verdict in verdicts))
     if status == 0 and proved:
         return "equivalent"
     return f"not proved (exit {status}), see {log}"
@@ -463,30 +480,39 @@ def main():
         if test.binary and bench not in set(arguments.reuse.split(",")):
             sys.exit(f"error: no build of make test is named for {bench}")
 
-    # The unchanged tests come first. The mutants of the units follow, the
-    # largest build first, because each of them takes a build, and the
-    # simulator runs fill the slots behind them.
+    # The longest jobs start first, so that none of them is left to run alone
+    # at the end: the proofs, then the mutants of the units, the largest build
+    # first. The unchanged tests and the simulator runs fill the slots behind
+    # them. A mutant's verdict waits for its unchanged test either way.
     def build_size(test):
         folder = os.path.join(arguments.builds, os.path.dirname(test.binary))
         return sum(os.path.getsize(path) for path in glob.glob(os.path.join(folder, "*.cpp")))
+
+    proofs = [mutant for mutant in mutants if mutant.test.bench in PROOF_KINDS]
+    units = [mutant for mutant in mutants if mutant.test.binary]
+    units.sort(key=lambda item: build_size(item.test), reverse=True)
+    runs = [mutant for mutant in mutants if mutant not in proofs and mutant not in units]
 
     slots = Slots(arguments.jobs)
     start = time.monotonic()
     base_results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         pending = {}
+
+        def submit_mutants(group):
+            for mutant in group:
+                job = pool.submit(run_mutant, root, directory, arguments.builds, mutant,
+                                  arguments.model_dir, arguments, slots)
+                pending[job] = "mutant"
+
+        submit_mutants(proofs + units)
         for bench in benches:
             for test in benches[bench].values():
                 folder = os.path.join(directory, "base", re.sub(r"[/:]", "_", test.label))
                 job = pool.submit(run_base_test, root, arguments.builds, folder, test,
                                   arguments.run_timeout)
                 pending[job] = "base test"
-        units = [mutant for mutant in mutants if mutant.test.binary]
-        units.sort(key=lambda item: build_size(item.test), reverse=True)
-        for mutant in units + [mutant for mutant in mutants if not mutant.test.binary]:
-            job = pool.submit(run_mutant, root, directory, arguments.builds, mutant,
-                              arguments.model_dir, arguments, slots)
-            pending[job] = "mutant"
+        submit_mutants(runs)
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
