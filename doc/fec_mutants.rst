@@ -192,8 +192,8 @@ No other row was redrawn or rewritten.
 4 Running
 =========
 
-``make fec-mutants`` runs the step ``fec-mutants-run``. It first runs every
-test named in the table on the unchanged RTL, and a mutant counts only when
+``make fec-mutants`` runs the step ``fec-mutants-run``. It runs every test
+named in the table on the unchanged RTL as well, and a mutant counts only when
 its test passes there. A mutant is killed when its test fails with a failed
 check in its log (a testbench ``FAIL`` line, a mismatch against a
 reference, a failed assertion, or an error that the simulator reports). A run
@@ -208,10 +208,17 @@ the table.
 A mutant can name an equivalence proof as its test (``sby/NAME`` for
 ``dv/fec/mutants/eqy/NAME.sby``), built as the receiver's proofs are
 (``doc/mutants.rst``, section 4.1). The proof reads the unchanged RTL from
-``gold/`` and the copy from ``rtl/`` and must pass. ``make fec-mutants
+``gold/`` and the copy from ``rtl/``, and every task of it must pass. Each
+task is a call of its own, because ``sby -j 1`` was seen to wait without end
+for its next task after a task whose base case had failed. ``make fec-mutants
 FEC_MUTANTS=1,3`` runs only the mutants named, and
 ``FEC_MUTANT_ARGS=--record`` writes each verdict into the result column of
 the table.
+
+Up to ``JOBS`` runs go side by side, and the longest start first, so that
+none is left to run alone at the end. The proofs start first, in table order,
+then the unchanged tests and the simulator runs of the mutants, also in
+table order.
 
 The following table gives the rows of the bench table. ``L`` is the lane
 count, which is the bench's ``FR_FEC_LANES``.
@@ -581,9 +588,8 @@ tool, and each waiver can give way to a proof in ``dv/fec/mutants/eqy/``.
 
 Mutants 2, 11, 13 and 20 are proved equivalent by the lock-step proofs of
 ``dv/fec/mutants/eqy/``, built as the receiver's (``doc/mutants.rst``,
-section 4.1). Each was checked once against a real fault in a scratch copy
-(a reset value of a valid flag, or a wrong reload), where it failed. The
-table below gives their sizes and run times in the last run of the step.
+section 4.1). The table below gives their sizes, engines and run times in the
+last run of the step, which ran each proof beside other work on two cores.
 
 .. list-table:: Equivalence proofs of the FEC decoder
    :header-rows: 1
@@ -591,30 +597,71 @@ table below gives their sizes and run times in the last run of the step.
    * - Proof
      - Row
      - Size
+     - Engine of the proof task
      - Run time
    * - ``sby/lock_tag_count``
      - 2
      - the lock, which has no lane-count parameter
-     - about 30 s
+     - k-induction at depth 4 (smtbmc, yices)
+     - 24 s
    * - ``sby/chien_scan_index``
      - 11
      - 2 lanes, with the evaluation and the Forney inverse cut out as inputs
        shared by both copies
-     - 66 s
+     - abc pdr
+     - 42 s
    * - ``sby/correct_pair_correctable``
      - 13
      - 2 lanes, with the data-delay RAM cut at its ports
-     - 391 s
+     - k-induction at depth 4 (smtbmc, bitwuzla)
+     - 30 s
    * - ``sby/align_state_code``
      - 20
      - 2 lanes
-     - 3 s
+     - abc pdr
+     - 2 s
+
+Most of each run time is spent reading the two copies, once for the proof
+task and once for the cover task. The lock proof closes by k-induction alone.
+abc pdr took 366 s on the proof of row 13, so its harness asserts the
+invariants that close k-induction as well. Until the first word of a pair
+has been read since reset, no later word, count or event is on its way. From
+that word on, the held flags of both copies are equal, and the unit counts
+are equal whenever the count stage is valid. These are asserted beside the
+equal signals, so they add to what is proved and take nothing away.
+
+Each proof was checked against real faults planted in a scratch copy of the
+unchanged RTL, and none of them passed. The faults of the two proofs by
+k-induction are listed in the following table. A fault that first shows
+more than 4 steps after reset fails the induction step, which ends the task
+as undecided, and the runner counts it as not proved.
+
+.. list-table:: Planted faults of the proofs by k-induction
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Result
+   * - ``sby/lock_tag_count``
+     - ``tag_valid`` resets to 1
+     - Fails in the base case at step 0
+   * - ``sby/lock_tag_count``
+     - ``primed <= in_valid;`` drops the held value
+     - Fails in the base case at step 3
+   * - ``sby/correct_pair_correctable``
+     - ``data_valid`` resets to 1
+     - Fails in the base case at step 0
+   * - ``sby/correct_pair_correctable``
+     - The first word of a pair takes the held flags, not the decision
+     - Fails the induction step. A bounded check of the same miter finds
+       the difference at step 38.
 
 The Chien proof reads the two processes of the datapath without their
 bodies, and it stops with an error if an edit of ``fr_fec_chien.sv`` moves
-their first lines. A failing proof of this kind can end as an error of the
+their first lines. A failing proof by abc pdr can end as an error of the
 proof tool rather than as a failure, because the tool cannot write the trace
-of the merged signals. It is never counted as a pass.
+of the merged signals. Neither an error nor an undecided task is ever
+counted as a pass.
 
 7 Results
 =========
@@ -645,9 +692,11 @@ the unchanged RTL. The table below gives the kills of each test.
    * - ``sim/regs4:1``
      - 6
 
-The run was timed on two cores of the shared 8-core machine
-(``taskset -c 2,3 make fec-mutants JOBS=2``), while other jobs ran on the
-rest of it. The table below gives the figures.
+The run was timed on two otherwise idle cores of the 8-core machine
+(``taskset -c 4,5 make fec-mutants JOBS=2``), while other jobs ran on the
+rest of it. The table below gives the figures, before and after the proofs
+were started first and the proofs of rows 2 and 13 were moved to
+k-induction.
 
 .. list-table:: Run time of make fec-mutants on two cores
    :header-rows: 1
@@ -655,11 +704,14 @@ rest of it. The table below gives the figures.
    * - Run
      - Wall time
      - Processor time (user and system)
-   * - All 30 mutants (26 runs and 4 proofs) and the 10 unchanged tests
-     - 447 s
-     - 584 s
+   * - All 30 mutants and the 10 unchanged tests, proof of row 13 by abc pdr
+       and started after rows 1 to 12
+     - 419 s
+     - 541 s
+   * - All 30 mutants and the 10 unchanged tests, as in this revision
+     - 98 s
+     - 190 s
 
-The proof of mutant 13 takes longest, 391 s, and runs beside the others.
-The gearbox mutants take up to 30 s each, and every other mutant takes 1 to
-17 s. The first run of the table, on the Verilator benches with a
-fresh bench built in each copy, took 1,184 s.
+The Chien proof takes longest, 42 s. The gearbox mutants take 9 and 11 s,
+and every other mutant takes 0 to 6 s. The first run of the table, on
+the Verilator benches with a fresh bench built in each copy, took 1,184 s.

@@ -8,6 +8,10 @@
 # while the tag is valid. The alignment controller, its only reader, reads
 # the count only with the valid of its lane. The lock has no lane-count
 # parameter.
+#
+# k-induction closes at depth 4, and a fault that shows within 4 steps of
+# reset fails in the base case with a trace. It takes a second where abc
+# pdr needed 10 s to write its model.
 
 [tasks]
 prove
@@ -15,11 +19,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 4
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
