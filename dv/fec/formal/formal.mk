@@ -12,20 +12,26 @@ DESKEW_PROOF := dv/fec/formal/deskew
 
 FEC_FORMAL_STEPS += fec-formal-deskew
 
-.PHONY: fec-formal-deskew fec-formal-deskew-faults
+# The proof and cover tasks run side by side, up to JOBS at a time
+DESKEW_RUNS  := $(addprefix fec-formal-deskew-,prove cover)
+
+.PHONY: fec-formal-deskew fec-formal-deskew-faults $(DESKEW_RUNS)
 
 fec-formal-deskew:
 	@mkdir -p $(FEC_FORMAL)
-	@for task in prove cover; do \
-	  run=$(abspath $(FEC_FORMAL))/deskew_$$task; \
-	  (cd $(DESKEW_PROOF) && $(SBY) -f -d $$run deskew.sby $$task) > $$run.log 2>&1; \
-	  if [ -f $$run/PASS ]; then \
-	    echo "  deskew $$task: pass"; \
-	  else \
-	    echo "  deskew $$task: FAIL, see $$run.log"; \
-	    exit 1; \
-	  fi; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(DESKEW_RUNS)
+
+$(DESKEW_RUNS): fec-formal-deskew-%:
+	@run=$(abspath $(FEC_FORMAL))/deskew_$*; \
+	rm -rf $$run; \
+	(cd $(DESKEW_PROOF) && $(SBY) -f -d $$run deskew.sby $*) > $$run.log 2>&1; \
+	if [ -f $$run/PASS ]; then \
+	  seconds=$$(sed -n 's/^Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$run/PASS); \
+	  echo "  deskew $*: pass, $$seconds s"; \
+	else \
+	  echo "  deskew $*: FAIL, see $$run.log"; \
+	  exit 1; \
+	fi
 
 fec-formal-deskew-faults:
 	$(DESKEW_PROOF)/plant_faults.sh $(FEC_FORMAL)/deskew_faults

@@ -21,7 +21,8 @@ cover: mode cover
 cover: depth 48
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FR_FEC_LANES=2 -I . fr_fec_pkg.sv fr_fec_gearbox.sv gearbox_formal.sv --top gearbox_formal

@@ -12,6 +12,12 @@
 # taken off first, or the datapath stays and the proof takes several times as
 # long.
 #
+# The iterations of the engines are deleted before their processes are
+# lowered, which took over a minute of each task at four lanes. Nothing
+# that the properties read depends on them, and check -assert fails the
+# task if a net that is still read has lost its driver, so the model is the
+# one that opt_clean left before.
+#
 # k-induction closes at a depth of 17, one more than the key latency. The
 # base case runs to 28 steps at four lanes and 24 at two, far enough for the
 # first key of every engine, so a fault in the turns fails there with a
@@ -40,14 +46,28 @@ cover_2: depth 56
 smtbmc yices
 
 [script]
-prove_4: read_slang -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
-prove_2: read_slang -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
-cover_4: read_slang -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
-cover_2: read_slang -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+prove_4: read_slang --no-proc -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+prove_2: read_slang --no-proc -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+cover_4: read_slang --no-proc -D SYNTHESIS -D FR_FEC_LANES=4 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+cover_2: read_slang --no-proc -D SYNTHESIS -D FR_FEC_LANES=2 fr_fec_pkg.sv fr_fec_kes_engine.sv fr_fec_kes.sv kes_formal.sv --top kes_formal
+script iterations_cut.ys
 setattr -unset keep w:*
 prep -flatten -top kes_formal
 splitcells
 opt_clean
+check -assert
+
+[file iterations_cut.ys]
+# The load, the two iterations and the copies of delta_0 and gamma of every
+# engine, found by their first lines
+select -assert-min 1 p:* a:src=*fr_fec_kes_engine.sv:122.* %i
+select -assert-min 1 p:* a:src=*fr_fec_kes_engine.sv:128.* %i
+select -assert-min 1 p:* a:src=*fr_fec_kes_engine.sv:144.* %i
+select -assert-min 1 p:* a:src=*fr_fec_kes_engine.sv:145.* %i
+delete p:* a:src=*fr_fec_kes_engine.sv:122.* %i
+delete p:* a:src=*fr_fec_kes_engine.sv:128.* %i
+delete p:* a:src=*fr_fec_kes_engine.sv:144.* %i
+delete p:* a:src=*fr_fec_kes_engine.sv:145.* %i
 
 [files]
 ../../../../rtl/fr_fec_pkg.sv
