@@ -260,7 +260,10 @@ or end without its pass line, because the counters testbench prints its
 ``FAIL`` line and still exits 0. A build error, a wall-clock time-out (600 s a run), a crash or a run
 that ends without a failed check is not a kill. The target fails on any of
 these, on a mutant that survives without a waiver, and on a test that fails
-on the unchanged RTL, which is built and run first. At most two mutants may
+on the unchanged RTL. Every mutant's verdict waits for the run of its test
+on the unchanged RTL. The runner starts the proofs first, then the mutants
+that need a build (largest first), then the unchanged tests and the simulator
+runs, so that no long job is left to run alone at the end. At most two mutants may
 carry a waiver, each with its reason in the table. A mutant can instead name
 an equivalence proof as its test, ``eqy/NAME`` for ``dv/mutants/eqy/NAME.eqy``
 or ``sby/NAME`` for ``dv/mutants/eqy/NAME.sby``. Each reads the unchanged RTL

@@ -236,11 +236,12 @@ Each figure below names the make target that measured it.
 | FEC four-lane top-level coverage | Weakness | The four-lane top level runs without coverage, because coverage doubled its run time. A merge of the data of all its runs added no line, branch or cover hit beyond the two-lane top level and the four-lane unit benches |
 | FEC mutants 1 and 12 | Waived | Both change a pipeline value (a mark kept at a return to search, one count word after reset) that every path to an output overwrites before it is read, by argument. Not proved by a tool |
 | FEC mutant tests | Weakness | The FEC mutants run their tests in the simulator in four states, not in Verilator from a random start state, and `sim/deskew4:1` is not itself a run of `make fec-test` |
-| FEC proofs of mutants | Weakness | A failing lock-step proof can end as an error of the proof tool instead of a failure with a trace. It is never counted as a pass. The proof of mutant 13 takes 391 s, and the proofs assume that two unreset flops of one copy with the same input start equal |
+| FEC proofs of mutants | Weakness | A failing lock-step proof can end as an error of the proof tool instead of a failure with a trace. It is never counted as a pass. The proofs of mutants 2 and 13 are k-induction at depth 4 (13 with invariants added to its harness), so a fault that first shows more than 4 steps after reset ends as an undecided proof, also never a pass, rather than as a trace. The proofs assume that two unreset flops of one copy with the same input start equal |
 | Alignment tests at the tag limit | Weakness | No test drives tags at the 30-clock limit, because the lock's tag latency is fixed (6 to 7 clocks seen). The model's guard for status and overflow checks is 24 clocks, below that limit, and exact-edge rules are checked only in the unit benches |
 | Skew near 16 marker periods | Not tested | The behaviour stated in section 10 of the specification for a skew within `SKEW_WORDS` of 16 marker periods (about 3,300 clocks) is not run, for its length. The two-lane bench does not run the two FIFO tests |
 | RESTART against an overflow | Not tested | RESTART and a FIFO overflow in the same clock are not placed at an exact edge, because the bench cannot predict the overflow clock |
 | System test coverage of the line | Weakness | Errors are injected only as random symbol errors per codeword (no bursts, marker errors or line slips), the skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
+| Lane event count latency | Weakness | Section 7 of the specification says a lane event's count lands within four clocks of the event, and the model allows that much. A probe that took a snapshot a set number of clocks after a bad marker was checked read `CNT_MISMATCH` still 0 at 5 and 6 clocks and 1 at 7, at 4 and 2 lanes, so the count lands 6 clocks after the check. A top-level run with the counter reads of `fec_counters` queued back to back met this window on seed 4 and failed. The tests as kept read the counters one transfer at a time and never land a snapshot in the window. Whether the specification or the lock changes is open, and no directed test of the count edge exists |
 | FEC CI time on two cores | Missed target | The FEC decoder's share of a two-core run is to be at most 35 minutes. On a clean clone with two cores of this machine (`taskset -c 0,1 make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2`, empty HOME and cache, the other six cores running the whole CI) it passed in 38 min 7 s, with 64 min of processor time. A first cut of the builds and of the run order took the share without mutants from 28 min 33 s to 24 min 19 s, before the alignment, collision and system tests joined. The mutant step takes about 6 minutes, bounded by the 391 s proof of mutant 13, and the top-level runs take 815 s of run time |
 | Eight-core CI time | Not measured | The whole CI, which aims at half an hour on eight cores, was not timed on eight idle cores. The last clean-clone run of `.ci/run` passed in 54 min 6 s on six cores of this machine (`taskset -c 2-7`), while the FEC decoder's two-core measurement ran on the other two |
 | FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
