@@ -214,7 +214,7 @@ Each figure below names the make target that measured it.
 | Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
 | Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
 | Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | 3 of 3 runs pass: every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run. The same run also passes with every register of the five blocks started unknown | `make test` (`fec-test-system`) |
-| The same chain with 0 to 15 random symbol errors in every codeword, 16 to 23 more in some, and one lane 1,312 to 1,376 symbols ahead | 76 codewords restored and 6 flagged uncorrectable beyond 15 symbols, none miscorrected, every counter and the histogram equal to the model, a skew of 88 clocks read | `make test` (`fec_system_errors`) |
+| The same chain with 0 to 15 random symbol errors in every codeword, 16 to 23 more in some, and one lane 1,312 to 1,376 symbols ahead | 74 codewords restored and 8 flagged uncorrectable beyond 15 symbols, none miscorrected, every counter and the histogram equal to the model, a skew of 88 clocks read | `make test` (`fec_system_errors`) |
 | One lane at +200 ppm, which loses a symbol at every backward slip (receiver known issue) | The lane never locks and the decoder stays unaligned for four marker periods with no output, every lost symbol accounted for and `CNT_SLIP_BWD` equal to the slips | `make test` (`fec_system_fast`) |
 | Alignment protocol findings at the top level (last lane to lock leads, stale tags at a restart, a tag meeting the next marker, the FIFO bound and its overflow, attempts dropped by a restart or an unlock, the alignment delay) | 8 tests, 22 runs at 4 and 2 lanes, pass against the model: one skew error and the next marker aligned, no stale alignment, an overflow at 31 one-word gaps and none at 30, each drop at its clock, `ALIGNED` read 6 to 7 edges after the last marker check | `make test` (`fec_late_leader` and the other seven) |
 | Requests that meet (section 8.3 of the specification) at exact edges in the unit benches | RESTART one clock before, with and after the first and last tag, an unlock and the end of an uncorrectable run; counts one edge before, at and after a snapshot with and without a clear; status reads against changes; all pass | `make test` (`fec-unit-deskew`, `fec-test-regs`) |
@@ -225,8 +225,8 @@ Each figure below names the make target that measured it.
 | Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
 | Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
 | FEC line and branch coverage, merged over the Verilator runs of `make fec-test` (the two-lane top level and every FEC unit testbench at both lane counts) | 1,080 of 1,080 lines and 350 of 350 branches (100.0%) in every `rtl/fr_fec_*.sv` file after the exclusions of `dv/fec/cover/exclusions`, and 6 of 6 cover points hit | `make coverage` (`fec-coverage`) |
-| FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 447 s on two cores | `make mutants` (`fec-mutants`) |
-| The FEC decoder's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs) | Passed in 38 min 7 s with 64 min of processor time (target 35 minutes, missed), while the whole CI ran on the other six cores | `make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2` |
+| FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 110 s on two cores (with the FEC decoder's share below) | `make mutants` (`fec-mutants`) |
+| The FEC decoder's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache) | Passed in 29 min 54 s (target 35 minutes), while the whole CI ran on the other six cores. The top-level runs took 799 s of run time, the mutant step 110 s and the proofs under a minute | `make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2` |
 | Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 
 ### Known issues
@@ -242,8 +242,8 @@ Each figure below names the make target that measured it.
 | RESTART against an overflow | Not tested | RESTART and a FIFO overflow in the same clock are not placed at an exact edge, because the bench cannot predict the overflow clock |
 | System test coverage of the line | Weakness | Errors are injected only as random symbol errors per codeword (no bursts, marker errors or line slips), the skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
 | Lane event count latency | Weakness | Section 7 of the specification says a lane event's count lands within four clocks of the event, and the model allows that much. A probe that took a snapshot a set number of clocks after a bad marker was checked read `CNT_MISMATCH` still 0 at 5 and 6 clocks and 1 at 7, at 4 and 2 lanes, so the count lands 6 clocks after the check. A top-level run with the counter reads of `fec_counters` queued back to back met this window on seed 4 and failed. The tests as kept read the counters one transfer at a time and never land a snapshot in the window. Whether the specification or the lock changes is open, and no directed test of the count edge exists |
-| FEC CI time on two cores | Missed target | The FEC decoder's share of a two-core run is to be at most 35 minutes. On a clean clone with two cores of this machine (`taskset -c 0,1 make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2`, empty HOME and cache, the other six cores running the whole CI) it passed in 38 min 7 s, with 64 min of processor time. A first cut of the builds and of the run order took the share without mutants from 28 min 33 s to 24 min 19 s, before the alignment, collision and system tests joined. The mutant step takes about 6 minutes, bounded by the 391 s proof of mutant 13, and the top-level runs take 815 s of run time |
-| Eight-core CI time | Not measured | The whole CI, which aims at half an hour on eight cores, was not timed on eight idle cores. The last clean-clone run of `.ci/run` passed in 54 min 6 s on six cores of this machine (`taskset -c 2-7`), while the FEC decoder's two-core measurement ran on the other two |
+| System test restart while aligned | Not tested | Every system run sends its `RESTART` while the decoder is unaligned (`STATUS` reads 0 at every one), so the bench's wait for the gap after a pair before a `RESTART` under alignment is never taken. A restart under aligned traffic is run at the top level (`fec_restart`) |
+| Eight-core CI time | Not measured | The whole CI, which aims at half an hour on eight cores, was not timed on eight idle cores. The last clean-clone run of `.ci/run` passed in 51 min 1 s on six cores of this machine (`taskset -c 2-7`), while the FEC decoder's two-core measurement ran on the other two and other builds shared two of the six |
 | FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
