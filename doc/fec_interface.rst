@@ -410,9 +410,10 @@ stood before edge ``E`` into the readable registers at that one edge. A
 ``CNT_CTRL.CLEAR`` that lands at edge ``E`` restarts every counter from the
 counts that land at edge ``E``, so a write with both bits loses no count. A
 pair's counts land ``COUNT_LATENCY`` clocks after its last word is presented,
-because the bit counts need the error values of every word, and a lane event's
-count lands within four clocks of the event. A pair cut short by a reset is not
-counted. The counters
+because the bit counts need the error values of every word. A lane event's
+count (a bad marker, a lock loss or a slip) lands ``LANE_COUNT_LATENCY`` edges
+after the edge at which the lane word that completes the marker's window is
+accepted (section 9). A pair cut short by a reset is not counted. The counters
 are listed in the following table.
 
 .. list-table:: Counters
@@ -607,6 +608,15 @@ The latencies in the following table are fixed. ``DECODE_LATENCY`` is
      - ``DECODE_LATENCY``
    * - Last output word of a pair to its counts (``COUNT_LATENCY``)
      - 2
+   * - Lane word that completes a marker's window to the counts of its lane
+       events (``LANE_COUNT_LATENCY``)
+     - 6
+
+The lane count latency holds the three stages of the marker check, the
+register of the lock's events and the register of the counters' increments,
+so every counter adds from a flop. A snapshot that lands at edge ``A + 6``,
+where ``A`` is the edge at which the word is accepted, does not hold the count,
+and one that lands at edge ``A + 7`` does.
 
 10 Errors, limits and mode changes
 ==================================
