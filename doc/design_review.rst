@@ -404,7 +404,9 @@ changed rules against the requirements and the specification.
 The FEC decoder's plan was reviewed before design work by a reviewer who read
 only the requirements, the plan and the receiver's output port. Each finding
 below was worked through the plan, and the plan was changed. The table keeps
-each finding with the tests that cover it.
+each finding with the tests that cover it. The top-level tests are those of
+``dv/fec/tb/tests.mk`` and compare the outputs and every register read with
+the C model.
 
 .. list-table:: Findings of the FEC decoder review
    :header-rows: 1
@@ -423,19 +425,25 @@ each finding with the tests that cover it.
      - A codeword is correctable only when L <= 15, deg lambda = L and the
        root count is L, with L from riBM's step counter (section 6.1 of
        ``doc/fec_interface.rst``)
-     - ``tb_fec_decoder`` ``short_locator`` (the F1 syndromes on A, B and
-       both, and other words with deg lambda below L) and ``count_high`` (16
-       to 40 errors against the distance rule), the core smoke bench, and
-       ``fec_syndrome_degree`` and ``fec_many_errors`` at the top level
+     - ``tb_fec_decoder`` ``short_locator`` (the F1 syndromes on A, on B and
+       on both, and other words with deg lambda below L) and ``count_high``
+       (16 to 40 errors, each decision and correction against the C
+       reference), ``tb_core_smoke`` (the F1 syndromes, and 16 to 40 errors with
+       every correction checked to be a codeword), and at the top level
+       ``fec_syndrome_degree`` (the F1 syndromes on A or B) and
+       ``fec_many_errors`` (16 to 40 errors, every decoded codeword encoded
+       again by the model)
    * - F2
      - The textbook Forney rule applied to riBM's evaluator gives a wrong
        value at every error position
      - High
-     - The extra X^30 factor is folded into the exponents of omega's Chien
-       registers
-     - ``tb_fec_decoder`` compares every error value of ``fr_fec_chien`` with
-       the injected values in every test (``count_low``, ``count_mixed``,
-       ``positions``, ``bursts``)
+     - The extra X^30 factor is folded into the exponents of omega's scan
+       constants in the Chien unit (``OMEGA_SHIFT``)
+     - ``tb_fec_decoder`` compares every error value of ``fr_fec_chien`` in
+       every test with the true values of its C reference, which decodes by
+       Berlekamp-Massey and the textbook Forney rule and returns the injected
+       errors wherever 15 or fewer were injected. ``tb_core_smoke`` compares
+       the error values at every symbol
    * - F3
      - At four lanes, AM_PERIOD 19 and one lane 120 words late, alignment is
        declared one marker period off and never ends
@@ -443,10 +451,14 @@ each finding with the tests that cover it.
      - A marker count modulo 16 in every marker, alignment only on equal
        counts, and an end of alignment after a programmable run of
        uncorrectable pairs
-     - ``fec_skew_max``, ``fec_skew_over``, ``fec_skew_period``,
+     - ``fec_skew_max`` (exactly ``SKEW_WORDS``, aligns), ``fec_skew_over``
+       (``SKEW_WORDS + 1``) and ``fec_skew_period`` (more than a marker
+       period), the last two never aligning, each at four ``AM_PERIOD``
+       values from ``AM_PERIOD_MIN`` over its eight seeds at four lanes,
        ``fec_skew_near_marker`` (a tag that meets the next marker's) and
-       ``fec_uncorrectable_run`` at the top level, the deskew unit testbench,
-       and the message model of ``make model``
+       ``fec_uncorrectable_run``, ``tb_deskew`` (skews 0 to ``SKEW_WORDS``,
+       skew of ``SKEW_WORDS + 1``, count mismatch), and the protocol models
+       of ``make fec-model``, which runs outside CI
    * - F4
      - An unlock, a datapath reset or ``rst_n`` in mid-pair either cuts the
        pair being presented or drops whole pairs
@@ -454,22 +466,91 @@ each finding with the tests that cover it.
      - At an end of alignment or ``RESTART`` only the pair being gathered is
        discarded and whole pairs drain. A reset drops everything at once and
        the pair being presented can end short (section 3)
-     - ``fec_restart``, ``fec_dp_reset`` and ``fec_rst_n`` at every word of a
-       pair, the gearbox unit testbench (ends of alignment after every word
-       index), the deskew unit testbench (``RESTART`` one clock before, with
-       and after a tag, an unlock and the end of an uncorrectable run) and
-       ``tb_fec_decoder`` ``discard`` and ``reset``
+     - ``fec_restart``, ``fec_dp_reset`` and ``fec_rst_n``, each landing at
+       every word of a pair with pairs inside, ``tb_gearbox`` (an end of
+       alignment after every word index), ``tb_deskew`` (``RESTART`` one
+       clock before, with and after a tag, an unlock and the end of an
+       uncorrectable run), and ``tb_fec_decoder`` ``discard`` (a pair cut
+       after each word in turn) and ``reset``. No top-level test places an
+       alignment loss at each word of a pair
    * - F5
      - A bit slip is found only after ``MARKER.LOSS`` markers, so up to 57
        pairs are decoded from a slipped lane
      - Medium
      - A marker that fails while its sync field shows 1 to 4 bits from its
        expected place is a slip and ends alignment at once
-     - ``fec_bit_slip`` (a lane that loses two bits), and the lock unit
-       testbench (slips of 1, 2 and 4 bits both ways, across word edges)
+     - ``fec_bit_slip`` (a lane that loses or gains two bits while aligned,
+       with the uncorrectable run on and off, exactly one alignment loss),
+       and ``tb_lock`` ``slip`` (1, 2 and 4 bits both ways and across word
+       edges, and 5 bits as an ordinary bad marker)
    * - F6
      - A marker at offsets 176 to 255 ends beyond a 295-bit window
      - Low
      - Every marker check sees 375 bits of two valid words
-     - ``fec_marker_offsets`` and the lock unit testbench (markers at every
-       offset from 0 to 255, found in search and checked in place)
+     - ``fec_marker_offsets`` (eight offsets on each lane, every offset from
+       0 to 255 over its eight seeds at four lanes) and ``tb_lock``
+       ``offsets`` (markers at every offset from 0 to 255, found in search
+       and checked in place)
+
+The alignment protocol was model-checked before the deskew was written
+(section 5.5 of ``doc/fec_interface.rst``). Its findings are listed in the
+following table with the rule that was taken from each and the tests that
+cover it. The models are ``align_messages`` and ``align_pipeline`` of ``make
+fec-model``, and the names in quotes are their error messages.
+
+.. list-table:: Findings of the alignment protocol models
+   :header-rows: 1
+   :widths: 4 34 28 34
+
+   * - No.
+     - Failing case
+     - Rule
+     - Covered by
+   * - P1
+     - A tag that waits longer than a marker period less the skew meets a
+       tag of a marker a whole count cycle away with the same count
+     - A tag within 30 clocks of the word that completes its marker's window
+       (section 5.2)
+     - ``tb_lock`` (every tag at ``LOCK_TAG_LATENCY`` edges against its
+       reference), ``fec_lock_latency`` (``ALIGNED`` within 31 edges of the
+       last marker check, every lane in search within the limit after a
+       ``RESTART``), and ``align_pipeline`` ("aligned on different markers")
+   * - P2
+     - Without a release rule, the controller takes a lock's state and tags
+       from before a search command as new and opens an attempt on a stale
+       tag
+     - A lane is released only after it has shown a state other than locked
+       since the last search command (section 5.2)
+     - ``fec_stale_tags`` (``RESTART`` 1 to 14 clocks after the last lane's
+       marker check), ``tb_deskew`` stale tags after restart, and
+       ``align_messages`` ("aligned on a stale tag")
+   * - P3
+     - With a FIFO of ``SKEW_WORDS + 2`` words and tags one clock late, the
+       leading lane holds a whole FIFO from its tag when the last tag
+       arrives, its occupancy reads 0 and the lanes are read one word apart
+     - A FIFO holds at least ``SKEW_WORDS`` words more than the tag latency
+       plus 2, which gives the tag latency limit (section 5.2)
+     - ``fec_skew_max`` and ``fec_fifo_bound`` (the last lane exactly
+       ``SKEW_WORDS`` behind), ``align_pipeline`` ("FIFO holds DEPTH words
+       from the tag at alignment"), and the deskew proof of ``make
+       fec-formal`` with tags up to ``DEPTH - 1 - SKEW`` words old
+   * - P4
+     - Lanes within ``SKEW_WORDS`` words of each other never overflow a FIFO
+       of ``SKEW_WORDS + 3`` words, and an overflow needs valid gaps that
+       move one lane further from the others
+     - An overflow is a write into a FIFO that holds ``FIFO_DEPTH`` words
+       from its read pointer, and it ends alignment (section 5.4)
+     - ``fec_fifo_bound`` (stalls that keep every lane within
+       ``SKEW_WORDS``, no alignment loss), ``fec_fifo_overflow`` (one-word
+       gaps on the last lane until the overflow), ``fec_overflow``,
+       ``tb_deskew`` overflow and realignment, and ``align_pipeline``
+       ("write overtakes the read pointer")
+   * - P5
+     - When the last lane to lock leads the others, its first tag comes a
+       period after the tags that opened the first attempt, and one skew
+       error is counted on a link without faults
+     - One skew error is stated for this case, and the next marker aligns
+       (sections 5.5 and 10)
+     - ``fec_late_leader`` (exactly one skew error and the stream from the
+       next marker), ``tb_deskew`` leading lane locks last, and a cover of
+       ``align_pipeline``
