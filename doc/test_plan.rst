@@ -48,7 +48,7 @@ The make targets below run the plan.
        adaptation and histogram unit testbenches in the simulator, then
        ``TB_TESTS_SIM`` and the DFE, slip stage (16 and 4 symbols), MLSE,
        adaptation and histogram unit testbenches at 16 symbols in the
-       simulator, then the FEC decoder's steps
+       simulator, with the FEC decoder's steps (section 10.1) run first
    * - ``make formal``
      - Every task of every ``dv/formal/*/*.sby`` file (section 6)
    * - ``make coverage``
@@ -752,13 +752,344 @@ model only.
 ``CNT_PRBS_BITS_HI`` stays 0 in every top-level test for the same reason as
 the saturation, because its first count needs 2^32 checked bits.
 
-10 FEC decoder rules
-====================
+10 FEC decoder
+==============
 
 The FEC decoder is tested by the top-level tests of ``dv/fec/tb`` against
 its C model, the unit testbenches of ``dv/fec/unit`` and the system test of
 ``dv/fec/system``. The section numbers in parentheses below are those of
 ``doc/fec_interface.rst``.
+
+10.1 Steps
+----------
+
+``make test`` runs ``make fec-test`` before the receiver's tests, and
+``fec-test`` runs the steps in the following table one after another.
+``make formal``, ``make coverage`` and ``make mutants`` likewise run
+``fec-formal``, ``fec-coverage`` and ``fec-mutants`` first. Every simulation
+runs with assertions on and starts from random initial state, except the
+simulator runs, which start in four states.
+
+.. list-table:: FEC steps
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Runs
+   * - ``fec-test-top``
+     - The top-level tests of section 10.2 and the C model's self-test
+       (``model/selftest``)
+   * - ``fec-test-unit``
+     - ``tb_fec_decoder``, every test of section 10.3 on seeds 1 to 8 at four
+       lanes and 1 and 2 at two lanes, and ``count_mixed`` on seed 1 in the
+       simulator at four lanes
+   * - ``fec-test-regs``
+     - ``tb_fec_regs`` at four and two lanes on seeds 1 and 2, and on seed 1
+       in the simulator at four lanes
+   * - ``fec-test-smoke``
+     - ``tb_core_smoke`` at four and two lanes on seeds 1 to 4, and on seed 1
+       in the simulator at each lane count
+   * - ``fec-test-lock``
+     - ``tb_lock``, all its tests in one run, at four and two lanes on seeds 1
+       and 2, and on seed 1 in the simulator at four lanes
+   * - ``fec-test-gearbox``
+     - ``tb_gearbox`` at four and two lanes on seeds 1 and 2, and on seed 1 in
+       the simulator at four lanes
+   * - ``fec-unit-deskew``
+     - ``tb_deskew``, all its cases in one run, at four lanes on seeds 1 to 3
+   * - ``fec-test-system``
+     - The system tests of section 10.4 in the simulator
+   * - ``fec-formal``
+     - ``fec-formal-deskew``, ``fec-formal-kes`` and ``fec-formal-gearbox``,
+       the proofs of ``dv/fec/formal``
+   * - ``fec-coverage``
+     - Line and branch coverage of ``rtl/fr_fec_*.sv`` and the cover points
+       of ``tb_fec_decoder``, from the runs of ``make fec-test``
+       (``dv/fec/cover/README.rst``)
+   * - ``fec-mutants``
+     - The 30 planted faults of ``dv/fec/mutants/mutants.tsv``
+       (``doc/fec_mutants.rst``)
+   * - ``fec-model``
+     - The Murphi models ``align_messages`` and ``align_pipeline``, outside
+       CI
+
+10.2 Top-level tests
+--------------------
+
+The top-level tests of ``dv/fec/tb/tests.mk`` are listed in the following
+table with their seeds at four lanes and at two. Every test compares the
+outputs and every register read with the model at every edge, and the table
+gives what each test sets up and checks besides.
+
+.. list-table:: FEC top-level tests
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Test
+     - 4 lanes
+     - 2 lanes
+     - Stimulus and check
+   * - ``fec_smoke``
+     - 1, 2
+     - 1
+     - Random lane order and skews below ``SKEW_WORDS``, 30 pairs
+   * - ``fec_random_errors``
+     - 1 to 8
+     - 1
+     - 0 to 15 symbol errors a codeword, no codeword flagged
+   * - ``fec_many_errors``
+     - 1 to 8
+     - None
+     - 16 to 40 errors a codeword and pairs with exactly 15 and 16, every
+       decoded codeword encoded again by the model, both codewords flagged
+       at least once
+   * - ``fec_burst``
+     - 1 to 8
+     - None
+     - Bursts on one lane of 15 units and 291 bits, corrected, of 16 units,
+       both codewords flagged, and of 292 bits, one flagged
+   * - ``fec_syndrome_degree``
+     - 1, 2
+     - None
+     - The syndromes of review case F1 on codeword A or B, flagged
+   * - ``fec_mode_switch``
+     - 1 to 8
+     - None
+     - ``CORRECT`` and ``INDICATE`` written 60 times under traffic, every
+       mode on two pairs or more, and pairs that start 1, 2 and 3 edges
+       after a write
+   * - ``fec_registers``
+     - 1 to 8
+     - 1
+     - Reset values, writes with random strobes, the ``AM_PERIOD`` and
+       ``MARKER`` limits, read-only and unmapped addresses, then a snapshot
+       and a clear under traffic
+   * - ``fec_counters``
+     - 1 to 8
+     - None
+     - Snapshots and clears at random under symbol errors and bad markers
+   * - ``fec_count_timing``
+     - 1 to 8
+     - None
+     - Snapshots that land 2 to 13 edges after a pair's first word
+   * - ``fec_saturation``
+     - None
+     - 1, 2
+     - Every counter narrowed to 8 bits and run past its maximum, on the
+       narrowed two-lane build only
+   * - ``fec_settings``
+     - 1 to 8
+     - None
+     - ``AM_PERIOD``, ``MARKER`` and ``ALIGN`` written under traffic act only
+       at ``RESTART``, and a period that the lanes do not carry keeps the
+       block unaligned
+   * - ``fec_rst_n``
+     - 1 to 8
+     - None
+     - ``rst_n`` at every word of a pair with pairs inside
+   * - ``fec_dp_reset``
+     - 1 to 8
+     - None
+     - ``CTRL.DP_RESET`` at every word of a pair with pairs inside
+   * - ``fec_restart``
+     - 1 to 8
+     - 1
+     - ``RESTART`` at every word of a pair, whole pairs leave and no
+       alignment loss is counted
+   * - ``fec_skew_random``
+     - 1 to 8
+     - 1 to 8
+     - Random skews below ``SKEW_WORDS`` and lane order, ``LANE_STATUS``
+   * - ``fec_skew_max``
+     - 1 to 8
+     - 1
+     - One lane exactly ``SKEW_WORDS`` clocks behind another at four
+       ``AM_PERIOD`` values, aligned with that skew
+   * - ``fec_skew_over``
+     - 1 to 8
+     - 1
+     - ``SKEW_WORDS + 1`` clocks, at least three skew errors and no alignment
+   * - ``fec_skew_period``
+     - 1 to 8
+     - None
+     - More than a marker period, at least three skew errors and no
+       alignment
+   * - ``fec_skew_near_marker``
+     - 1, 2
+     - 1
+     - A marker period less or more 36 clocks, so that a tag meets the next
+       marker's, no alignment
+   * - ``fec_gaps_long``
+     - 1, 2
+     - None
+     - One-clock valid gaps about every 5,000 clocks on each lane for 24,000
+       clocks, alignment kept
+   * - ``fec_gaps_dense``
+     - 1, 2
+     - None
+     - One-clock valid gaps every 40 to 300 clocks on each lane, alignment
+       kept
+   * - ``fec_latency``
+     - 1 to 8
+     - 1
+     - Lanes valid every clock, the same latency for every pair and the
+       pair spacing of the line rate
+   * - ``fec_marker_offsets``
+     - 1 to 8
+     - None
+     - Eight marker offsets on each lane, every offset from 0 to 255 over
+       the eight seeds
+   * - ``fec_sync_in_data``
+     - 1 to 8
+     - None
+     - Sync fields and markers planted in data, before and after alignment
+   * - ``fec_marker_errors``
+     - 1 to 8
+     - None
+     - Markers with ``TOLERANCE`` and ``TOLERANCE + 1`` bit errors on one
+       lane, ``TOLERANCE`` 0 to 4 over the seeds, then ``LOSS`` bad markers
+       and a second alignment
+   * - ``fec_bit_slip``
+     - 1 to 8
+     - None
+     - A lane that loses or gains two bits while aligned, one alignment loss
+       and a second alignment
+   * - ``fec_lane_unlock``
+     - 1 to 8
+     - None
+     - A corrupted lane that loses lock after ``LOSS`` bad markers with the
+       uncorrectable run off, one alignment loss
+   * - ``fec_uncorrectable_run``
+     - 1 to 8
+     - None
+     - A corrupted lane that ends alignment by an ``UNCORRECTABLE_RUN`` of
+       1, 2, 5 or 8 pairs, one alignment loss
+   * - ``fec_lane_map``
+     - 1 to 8
+     - None
+     - A lane number out of range or duplicated until a later pair, no
+       alignment until then, ``STATUS`` and ``LANE_STATUS``
+   * - ``fec_overflow``
+     - 1 to 8
+     - None
+     - The lagging lane stalled after a marker until the leading FIFO
+       overflows, one alignment loss and a second alignment
+   * - ``fec_late_leader``
+     - 1, 2
+     - 1
+     - The leading lane locks a period late, exactly one skew error and the
+       stream from the next marker
+   * - ``fec_stale_tags``
+     - 1, 2
+     - 1
+     - ``RESTART`` 1 to 14 clocks after the last lane's marker check, no
+       alignment on the tags on their way
+   * - ``fec_fifo_bound``
+     - 1, 2
+     - None
+     - The last lane exactly ``SKEW_WORDS`` behind, stalls that keep every
+       lane within ``SKEW_WORDS``, no alignment loss
+   * - ``fec_fifo_overflow``
+     - 1, 2
+     - None
+     - One-word gaps on the last lane, ``SKEW_WORDS`` behind, until the
+       first FIFO overflows, one alignment loss
+   * - ``fec_attempt_restart``
+     - 1, 2
+     - 1
+     - ``RESTART`` at four clocks of an open attempt, each attempt dropped at
+       its clock
+   * - ``fec_attempt_unlock``
+     - 1, 2
+     - 1
+     - The last lane leaves locked during the first attempt, which is
+       dropped without a skew error
+   * - ``fec_lock_latency``
+     - 1, 2
+     - 1
+     - ``STATUS.ALIGNED`` read every other edge around an alignment, and
+       every lane shown in search once the tag latency limit has passed
+       after a ``RESTART``
+
+10.3 Unit testbenches
+---------------------
+
+The unit testbenches check their unit against a reference of their own,
+written from the specification. They are listed in the following table,
+and each folder's ``README.rst`` gives its cases.
+
+.. list-table:: FEC unit testbenches
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Testbench
+     - Folder
+     - Tests
+   * - ``tb_fec_decoder``
+     - ``dv/fec/unit/decoder``
+     - ``count_low``, ``count_high``, ``count_mixed``, ``short_locator``,
+       ``positions``, ``bursts``, ``modes``, ``discard``, ``gaps`` and
+       ``reset``, each against a C reference decoder
+   * - ``tb_core_smoke``
+     - ``dv/fec/unit/core_smoke``
+     - One run of 0 to 40 errors, the F1 syndromes and words near another
+       codeword through the syndrome, key equation and Chien units
+   * - ``tb_lock``
+     - ``dv/fec/unit/lock``
+     - ``offsets``, ``false_sync``, ``tolerance``, ``slip``,
+       ``confirm_loss``, ``gaps``, ``search``, ``period`` and
+       ``reset_words``, all in one run
+   * - ``tb_gearbox``
+     - ``dv/fec/unit/gearbox``
+     - One run of ends of alignment after every word index and random words
+       with gaps
+   * - ``tb_deskew``
+     - ``dv/fec/unit/deskew``
+     - Every case of its README in one run, among them skews, gaps,
+       overflow, unlock, restarts at tags, unlocks and run ends, and stale
+       tags
+   * - ``tb_fec_regs``
+     - ``dv/fec/unit/regs``
+     - One run of the register map, the commands, the counters at two
+       widths, and counts and reads at the edge of a snapshot or a change
+
+10.4 System test
+----------------
+
+The system test places four receivers at 16 symbols a clock in front of the
+decoder at four lanes (``dv/fec/system/README.rst``). ``fec-test-system``
+runs the tests in the following table in the simulator.
+``fec-test-system-verilator`` runs the same tests in Verilator and is not
+part of ``make fec-test``.
+
+.. list-table:: FEC system tests
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Seeds
+     - Stimulus and check
+   * - ``fec_system``
+     - 1, 2
+     - ``RESTART`` before any lane word, every output word against the pair
+       sent and the model's decoding of the pair received
+   * - ``fec_system``, unknown start
+     - 1
+     - As above, with every register of the five blocks started unknown
+   * - ``fec_system_late``
+     - 1
+     - The marker period taken only at a ``RESTART`` after every lane is in
+       confirm on the reset period
+   * - ``fec_system_errors``
+     - 3
+     - Symbol errors on both sides of the correction limit and one lane near
+       the top of the skew window
+   * - ``fec_system_fast``
+     - 4
+     - One lane at +200 ppm, which never locks, and no output
+
+10.5 Rules
+----------
 
 The rules for errors, resets and requests that meet are listed in the
 following table with the tests that fail when the stated outcome is not met.
