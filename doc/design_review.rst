@@ -496,7 +496,7 @@ The alignment protocol was model-checked before the deskew was written
 (section 5.5 of ``doc/fec_interface.rst``). Its findings are listed in the
 following table with the rule that was taken from each and the tests that
 cover it. The models are ``align_messages`` and ``align_pipeline`` of ``make
-fec-model``, and the names in quotes are their error messages.
+fec-model``, and the names in quotes are their error messages and covers.
 
 .. list-table:: Findings of the alignment protocol models
    :header-rows: 1
@@ -552,5 +552,5 @@ fec-model``, and the names in quotes are their error messages.
      - One skew error is stated for this case, and the next marker aligns
        (sections 5.5 and 10)
      - ``fec_late_leader`` (exactly one skew error and the stream from the
-       next marker), ``tb_deskew`` leading lane locks last, and a cover of
-       ``align_pipeline``
+       next marker), ``tb_deskew`` leading lane locks last, and the cover
+       "skew error on a clean link" of ``align_pipeline``
