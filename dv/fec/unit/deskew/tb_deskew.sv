@@ -61,6 +61,7 @@ module tb_deskew;
   // its logical lane delayed by delay[p] words and offset[p] bits, so the word
   // after a marker word closes its window.
   function automatic logic [31:0] mix(input int lane, input int index, input int part);
+    /* verilator no_inline_task */
     logic [31:0] x;
     x = 32'(lane) * 32'h9e37_79b9 ^ 32'(index) * 32'h85eb_ca6b ^ 32'(part) * 32'hc2b2_ae35;
     x ^= x >> 15;
@@ -72,6 +73,7 @@ module tb_deskew;
   endfunction
 
   function automatic word_t aligned_word(input int lane, input int index);
+    /* verilator no_inline_task */
     word_t word;
     for (int part = 0; part < LANE_BITS / 32; part++) word[32*part+:32] = mix(lane, index, part);
     return word;
@@ -258,7 +260,24 @@ module tb_deskew;
   int               lane_gap_percent = 0;
   int               drift_limit = 6;
 
+  // Every clock of every test runs in this one process. A tick is a request
+  // to it, which keeps the body out of the many callers of tick.
+  int               tick_requests = 0;
+  int               ticks_done = 0;
+
+  initial
+    forever begin
+      wait (tick_requests > ticks_done);
+      drive_clock();
+      ticks_done++;
+    end
+
   task automatic tick();
+    tick_requests++;
+    wait (ticks_done == tick_requests);
+  endtask
+
+  task automatic drive_clock();
     logic [LANES-1:0] valid;
     logic             common_gap;
     int               fewest;
@@ -412,13 +431,18 @@ module tb_deskew;
     finish_test("leading lane locks last");
   endtask
 
-  task automatic test_unlock();
+  // Aligns with skews up to 30, then sends the last lane to search
+  task automatic start_unlock();
     int skews[LANES];
     spread(30, skews);
     start_test(skews, in_order);
     wait_aligned(4 * PERIOD);
     run(50);
     force_unlock[LANES-1] = 1'b1;
+  endtask
+
+  task automatic test_unlock();
+    start_unlock();
     run(4);
     if (ends != 1 || losses != 1 || searches != 1) begin
       fail($sformatf("%0d ends, %0d losses, %0d searches after an unlock", ends, losses, searches));
@@ -668,12 +692,7 @@ module tb_deskew;
   // RESTART against an end of alignment by a lane that leaves locked. The
   // lane's state is seen one edge after force_unlock is set.
   task automatic test_restart_at_unlock(input int lead);
-    int skews[LANES];
-    spread(30, skews);
-    start_test(skews, in_order);
-    wait_aligned(4 * PERIOD);
-    run(50);
-    force_unlock[LANES-1] = 1'b1;
+    start_unlock();
     case (lead)
       1: begin
         pulse_restart();
