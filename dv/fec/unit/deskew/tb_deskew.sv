@@ -112,6 +112,7 @@ module tb_deskew;
   longint last_tag_clock[LANES];
   longint clock_count;
   bit force_unlock[LANES];
+  int tag_fill[LANES];  // words from the last tag's address, before the latest tag
 
   always_comb begin
     for (int p = 0; p < LANES; p++) begin
@@ -144,6 +145,10 @@ module tb_deskew;
 
   // One edge of the locks, from the lane words accepted at it
   task automatic step_locks(input logic [LANES-1:0] valid);
+    int accepted[LANES];
+    bit any_tag;
+    accepted = words;
+    any_tag  = 1'b0;
     for (int p = 0; p < LANES; p++) begin
       fr_fec_tag_t next_tag;
       int j;
@@ -175,6 +180,7 @@ module tb_deskew;
       if (tag_line[p][tag_latency-1].valid) begin
         last_tag_index[p] = tag_index_line[p][tag_latency-1];
         last_tag_clock[p] = clock_count;
+        any_tag = 1'b1;
       end
       for (int stage = MAX_LATENCY - 1; stage > 0; stage--) begin
         state_line[p][stage] = state_line[p][stage-1];
@@ -185,6 +191,9 @@ module tb_deskew;
       state_line[p][0] = state[p];
       tag_index_line[p][0] = next_index;
     end
+
+    if (any_tag)
+      for (int p = 0; p < LANES; p++) tag_fill[p] = accepted[p] - last_tag_index[p] - delay[p];
   endtask
 
   // --------------------------------------------------------------------------
@@ -201,6 +210,8 @@ module tb_deskew;
   int out_words;
   int next_index;
   bit expect_words;
+  bit check_words = 1'b1;  // off only where the specification leaves the words open
+  int word_shift[LANES];  // stream words between a lane's first word and the marker
 
   task automatic fail(input string message);
     errors++;
@@ -216,6 +227,12 @@ module tb_deskew;
     if (aligned) aligned_clocks++;
     if (end_alignment && out.valid) fail("word presented with the end of alignment");
     if (!out.valid) return;
+    if (!check_words) begin
+      if (out.first) alignments++;
+      if (out_words == 0) find_shifts();
+      out_words++;
+      return;
+    end
     if (!expect_words) begin
       fail("aligned word in a test that expects none");
       return;
@@ -250,6 +267,20 @@ module tb_deskew;
     end
     next_index++;
     out_words++;
+  endtask
+
+  // Finds each lane's first word within two FIFOs of the marker that lane 0
+  // tagged last
+  task automatic find_shifts();
+    for (int l = 0; l < LANES; l++) begin
+      word_shift[l] = -1000;
+      for (int shift = -2 * FIFO_DEPTH; shift <= 2 * FIFO_DEPTH; shift++) begin
+        if (out.data[l] === aligned_word(l, last_tag_index[0] + shift)) begin
+          word_shift[l] = shift;
+          break;
+        end
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -337,6 +368,7 @@ module tb_deskew;
     out_words = 0;
     next_index = -1;
     expect_words = 1'b1;
+    check_words = 1'b1;
     clock_count = 0;
     repeat (3) @(posedge clk);
     #0.1;
@@ -518,16 +550,76 @@ module tb_deskew;
     finish_test("gaps on each lane");
   endtask
 
-  task automatic test_latency_limit();
-    int skews[LANES];
+  // At the latency limit the leading FIFO holds one word less than a whole
+  // FIFO from its tag when the last tag arrives. One clock later it holds a
+  // whole FIFO, where the words are not defined, so that run checks only the
+  // attempt and reports where each lane's first word lies in its stream.
+  task automatic test_latency_limit(input int over);
+    int     skews      [LANES];
+    int     fullest;
+    longint earliest;
+    longint last;
+    longint aligned_at;
     spread(SKEW_WORDS, skews);
     start_test(skews, in_order);
-    tag_latency = FIFO_DEPTH - SKEW_WORDS - 2;
-    wait_aligned(4 * PERIOD);
+    tag_latency = FIFO_DEPTH - SKEW_WORDS - 2 + over;
+    check_words = over == 0;
+
+    // The deskew asserts that every lane's fill is nonzero at the start of an
+    // alignment, which tags over the limit break on purpose
+    if (over != 0) $assertoff(0, u_deskew);
+    aligned_at = -1;
+    for (int clock = 0; clock < 4 * PERIOD && aligned_at < 0; clock++) begin
+      tick();
+      if (aligned) aligned_at = clock_count;
+    end
+    if (aligned_at < 0) fail("no alignment");
+
+    // Attempt and reference fill
+    earliest = last_tag_clock[0];
+    last = last_tag_clock[0];
+    fullest = tag_fill[0];
+    for (int p = 0; p < LANES; p++) begin
+      if (last_tag_index[p] != last_tag_index[0]) fail($sformatf("lane %0d on another marker", p));
+      if (last_tag_clock[p] < earliest) earliest = last_tag_clock[p];
+      if (last_tag_clock[p] > last) last = last_tag_clock[p];
+      if (tag_fill[p] > fullest) fullest = tag_fill[p];
+    end
+    if (last - earliest != longint'(SKEW_WORDS))
+      fail($sformatf("tags %0d clocks apart", last - earliest));
+    if (fullest != FIFO_DEPTH - 1 + over) fail($sformatf("leading FIFO holds %0d words", fullest));
+    if (aligned_at != last)
+      fail($sformatf("aligned %0d clocks after the last tag", aligned_at - last));
+    for (int p = 0; p < LANES; p++) begin
+      if (int'(skew[p]) != int'(last_tag_clock[p] - earliest)) begin
+        fail($sformatf("lane %0d skew %0d, expected %0d", p, skew[p], last_tag_clock[p] - earliest
+             ));
+      end
+    end
+
     run(2 * PERIOD);
     if (skew_errors != 0) fail($sformatf("%0d skew errors", skew_errors));
-    if (out_words < 2 * PERIOD - 8) fail($sformatf("only %0d words", out_words));
-    finish_test("tags at the latency limit");
+    if (over == 0) begin
+      if (out_words < 2 * PERIOD - 8) fail($sformatf("only %0d words", out_words));
+      if (losses != 0 || overflows != 0 || ends != 0) begin
+        fail($sformatf("%0d losses, %0d overflows, %0d ends", losses, overflows, ends));
+      end
+      finish_test("tags at the latency limit");
+    end else begin
+      string shifts;
+      string delays;
+      shifts = "";
+      delays = "";
+      for (int p = 0; p < LANES; p++) begin
+        shifts = {shifts, $sformatf(" %0d", out_words == 0 ? 0 : word_shift[logical[p]])};
+        delays = {delays, $sformatf(" %0d", delay[p])};
+      end
+      $display("    %0d words, %0d overflows, %0d losses, %0d ends, first words%s from the marker",
+               out_words, overflows, losses, ends, shifts);
+      $display("    on lanes delayed%s", delays);
+      $asserton(0, u_deskew);
+      finish_test("tags a clock over the limit");
+    end
   endtask
 
   // RESTART lands while every lane has a tag on its way and the locks report
@@ -772,7 +864,7 @@ module tb_deskew;
     test_restart();
     test_attempt_dropped(1'b0);
     test_attempt_dropped(1'b1);
-    test_latency_limit();
+    test_latency_limit(0);
     test_stale_tags();
     test_uncorrectable_run();
     for (int lead = -1; lead <= 1; lead++) begin
@@ -781,6 +873,7 @@ module tb_deskew;
       test_restart_at_unlock(lead);
       test_restart_at_run(lead);
     end
+    test_latency_limit(1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
