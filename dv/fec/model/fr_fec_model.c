@@ -29,7 +29,8 @@
 #define REG_HIST             0x180
 
 #define COUNT_LATENCY        2
-#define EVENT_LATENCY        4
+#define LANE_COUNT_LATENCY   6
+#define ALIGN_COUNT_SPAN     (4 + LANE_GUARD)
 #define MODE_LEAD            2
 
 /* ----------------------------------------------------------------------------
@@ -116,9 +117,18 @@ static void clear_counts(fec_model_t *m) {
   }
 }
 
-static void lane_event(fec_model_t *m, int counter, int broad) {
-  long last = m->edge + EVENT_LATENCY + (broad ? LANE_GUARD : 0);
-  count(m, counter, 1, m->edge, last, 0);
+/* Lane events are counted at the edge at which the word that completes
+ * the marker's window is accepted, and land exactly LANE_COUNT_LATENCY
+ * edges later */
+static void lane_event(fec_model_t *m, int counter) {
+  long land = m->edge + LANE_COUNT_LATENCY;
+  count(m, counter, 1, land, land, 0);
+}
+
+/* The specification gives no latency for the skew error and alignment loss
+ * counts, so they may land anywhere in a span from their cause */
+static void align_event(fec_model_t *m, int counter, int maybe) {
+  count(m, counter, 1, m->edge, m->edge + ALIGN_COUNT_SPAN, maybe);
 }
 
 /* ----------------------------------------------------------------------------
@@ -226,7 +236,7 @@ static void end_alignment(fec_model_t *m, int count_loss, long optional_first, l
   m->last_wait_tag_edge = -1000000;
   if (count_loss) {
     int maybe = m->edge - m->last_restart_edge <= LANE_GUARD;
-    count(m, CNT_ALIGN_LOSS, 1, m->edge, m->edge + EVENT_LATENCY + LANE_GUARD, maybe);
+    align_event(m, CNT_ALIGN_LOSS, maybe);
     m->loss_event_edge = m->edge;
     m->align_losses++;
   }
@@ -285,7 +295,7 @@ static void lose_lock(fec_model_t *m, int p, long next_search) {
   fec_lane_t *lane = &m->lane[p];
   lane->state = LOCK_SEARCH;
   lane->search_from = next_search;
-  lane_event(m, CNT_LOCK_LOSS + p, 0);
+  lane_event(m, CNT_LOCK_LOSS + p);
   if (m->align_state == ALIGN_ALIGNED) {
     end_alignment(m, 1, m->edge - LANE_GUARD, m->edge + LANE_GUARD, m->edge, m->edge + LANE_GUARD);
   }
@@ -314,7 +324,7 @@ static void check_marker(fec_model_t *m, int p, long w) {
         lane->bad = 0;
       }
     } else {
-      lane_event(m, CNT_MISMATCH + p, 0);
+      lane_event(m, CNT_MISMATCH + p);
       lane->state = LOCK_SEARCH;
       lane->search_from = w;
       return;
@@ -326,7 +336,7 @@ static void check_marker(fec_model_t *m, int p, long w) {
     lane->tag_offset = offset;
     lane->tag_count = lane->count;
   } else {
-    lane_event(m, CNT_MISMATCH + p, 0);
+    lane_event(m, CNT_MISMATCH + p);
     if (slip_seen(limbs, offset) || ++lane->bad >= m->taken.loss) {
       lose_lock(m, p, w);
       return;
@@ -378,7 +388,7 @@ static int lanes_complete(const fec_model_t *m, int *all_locked) {
 }
 
 static void skew_error(fec_model_t *m) {
-  lane_event(m, CNT_SKEW_ERR, 1);
+  align_event(m, CNT_SKEW_ERR, 0);
   m->skew_errors++;
   m->align_state = ALIGN_IDLE;
   m->last_fail_edge = m->edge;

@@ -326,17 +326,17 @@ class fr_fec_tb_env;
     finish_queued();
   endtask
 
-  // Snapshot, then every counter read back
+  // Snapshot, then every counter read back, all queued back to back
   task check_counters(bit clear = 1'b0);
-    write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
+    queue_write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
     read_snapshot();
   endtask
 
   task read_snapshot();
-    addr_t list  [$];
-    data_t value;
+    addr_t list[$];
     counter_addresses(list);
-    foreach (list[i]) read(list[i], value);
+    foreach (list[i]) queue_read(list[i]);
+    finish_queued();
   endtask
 
   task read_counter(addr_t addr, output data_t value);
