@@ -268,6 +268,7 @@ typedef struct {
   long attempt_tag_edge[FEC_MAX_LANES];
   long last_fail_edge;
   int skew[FEC_MAX_LANES];
+  long aligned_pair[FEC_MAX_LANES];
   int skew_known;
   int alignment;
   long aligned_edge;

@@ -192,6 +192,7 @@ int fec_model_get(void *model, const char *key, int index) {
   if (!strcmp(key, "state")) return m->lane[lane].state;
   if (!strcmp(key, "lane_number")) return m->lane[lane].lane_number;
   if (!strcmp(key, "skew")) return m->skew[lane];
+  if (!strcmp(key, "aligned_pair")) return (int)m->aligned_pair[lane];
   if (!strcmp(key, "pairs_made")) return (int)m->pairs_made;
   if (!strcmp(key, "pairs_checked")) return (int)m->pairs_checked;
   if (!strcmp(key, "undecidable")) return m->undecidable;

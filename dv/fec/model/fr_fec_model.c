@@ -412,6 +412,7 @@ static void succeed(fec_model_t *m) {
     position = lane_word(lane, lane->tag_word)->stream_position + lane->tag_offset;
     n = tx_mark_pair(m, p, position, &planted);
     if (planted) n = -1;
+    m->aligned_pair[p] = n;
     if (tx == -2) tx = n;
     else if (tx != n) tx = -1;
   }

@@ -40,6 +40,7 @@ class fr_fec_tb_env;
   int                  ctrl_landings   [$];
   int                  restart_landings[$];
   fr_fec_tb_settings_t settings;
+  int                  skew_bits       [LANES];
 
   function new(string test_name, int unsigned seed);
     this.test_name = test_name;
@@ -368,7 +369,8 @@ class fr_fec_tb_env;
     for (int p = 0; p < LANES; p++) begin
       model_set("perm", p, order[p]);
       physical[order[p]] = p;
-      model_set("skew_bits", p, rng.range(0, max_words * LANE_BITS + LANE_BITS - 1));
+      skew_bits[p] = rng.range(0, max_words * LANE_BITS + LANE_BITS - 1);
+      model_set("skew_bits", p, skew_bits[p]);
     end
   endfunction
 

@@ -124,6 +124,9 @@ package fr_fec_tb_pkg;
   // Longest time from the word that completes a marker window to its tag
   localparam int TAG_LIMIT = FIFO_DEPTH - SKEW_WORDS - 2;
 
+  // Edges from that word to the counts of its lane events
+  localparam int LANE_COUNT_LATENCY = 6;
+
   // ==========================================================================
   // Register map
   // ==========================================================================

@@ -29,7 +29,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
 
   // Skews in whole words and bits, by physical lane
   function void set_skew(int p, int words, int bits);
-    model_set("skew_bits", p, words * LANE_BITS + bits);
+    skew_bits[p] = words * LANE_BITS + bits;
+    model_set("skew_bits", p, skew_bits[p]);
   endfunction
 
   // One lane behind every other by at least the gap in words, so that its
@@ -1305,6 +1306,214 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   endtask
 
   // ==========================================================================
+  // Lane event count edges
+  // ==========================================================================
+  // Edge at which physical lane p accepts the word that completes the window
+  // of the marker of the given instance, with the lanes at full rate and the
+  // lane's stream moved by the slips sent before the previous marker
+  function int window_edge(int p, int marker_index, int slipped_bits);
+    longint position;
+    position = longint'(skew_bits[p]) + longint'(marker_pair(marker_index)) * LANE_PAIR_BITS +
+               longint'(slipped_bits);
+    return model_get("start_edge") + int'(position / longint'(LANE_BITS)) + 1;
+  endfunction
+
+  // Lane events whose counts a snapshot that lands at the given edge holds
+  function int counts_in(int window_edges[$], int snapshot_edge);
+    int count;
+    count = 0;
+    foreach (window_edges[i]) if (window_edges[i] + LANE_COUNT_LATENCY < snapshot_edge) count++;
+    return count;
+  endfunction
+
+  // A snapshot lands the given edges after the window edge of a marker of
+  // lane p, and every counter is read back. The lane's own two counters are
+  // also checked against the events that the stimulus has sent.
+  task snapshot_after(string what, int p, int window, int lead, int mismatches[$],
+                      int losses[$]);
+    fr_fec_tb_apb_item snapshot;
+    fr_fec_tb_apb_item mismatch_read;
+    fr_fec_tb_apb_item loss_read;
+    addr_t             list         [$];
+    int                expected_mismatches;
+    int                expected_losses;
+    while (edge_count < window - 16) @(cycle_done);
+    require(model_get("next_check", p) == window, $sformatf(
+            "%s: the model checks lane %0d at edge %0d, the stimulus completes the window at %0d",
+            what, p, model_get("next_check", p), window));
+    snapshot      = post_at(window + lead, CNT_CTRL, CNT_CTRL_SNAPSHOT);
+    mismatch_read = post(1'b0, CNT_MISMATCH + addr_t'(4 * p), '0);
+    loss_read     = post(1'b0, CNT_LOCK_LOSS + addr_t'(4 * p), '0);
+    counter_addresses(list);
+    foreach (list[i]) queue_read(list[i]);
+    finish(snapshot);
+    finish_queued();
+    expected_mismatches = counts_in(mismatches, snapshot.edge_landed);
+    expected_losses     = counts_in(losses, snapshot.edge_landed);
+    require(mismatch_read.rdata == data_t'(expected_mismatches), $sformatf(
+            "%s, snapshot at A + %0d: CNT_MISMATCH[%0d] reads %0d, expected %0d", what,
+            snapshot.edge_landed - window, p, mismatch_read.rdata, expected_mismatches));
+    require(loss_read.rdata == data_t'(expected_losses), $sformatf(
+            "%s, snapshot at A + %0d: CNT_LOCK_LOSS[%0d] reads %0d, expected %0d", what,
+            snapshot.edge_landed - window, p, loss_read.rdata, expected_losses));
+    note($sformatf("%s on lane %0d, window at edge %0d, snapshot at A + %0d: mismatches %0d, lock losses %0d",
+                   what, p, window, snapshot.edge_landed - window, mismatch_read.rdata,
+                   loss_read.rdata));
+  endtask
+
+  // Three bad markers, three lock losses after LOSS bad markers and three
+  // slips on the lagging lane, each kind with a snapshot one edge before, at
+  // and one edge after the edge at which its count lands. The lane's markers
+  // sit at bit offsets that a slip of two bits keeps inside their word.
+  task test_count_edge();
+    fr_fec_tb_settings_t s;
+    int lane;
+    int logical;
+    int lag_words;
+    int lane_units;
+    int slipped;
+    int leads[$];
+    int mismatches[$];
+    int losses[$];
+    s         = settings;
+    s.confirm = 1;
+    s.loss    = 2;
+    s.run     = 0;
+    lag_words = 50 + rng.range(0, 40);
+    lane      = lagging_lanes(lag_words, 50, LANE_GUARD + 2);
+    set_skew(lane, lag_words, 32 * rng.range(0, 7) + rng.range(6, 27));
+    logical    = logical_of(lane);
+    lane_units = LANE_PAIR_BITS / UNIT_BITS;
+
+    // Bad markers 3, 5 and 7, pairs of bad markers from 9, 14 and 19, and
+    // slips shown by markers 24, 28 and 32
+    for (int k = 0; k < 3; k++) begin
+      model_add("marker_bits", marker_pair(3 + 2 * k), logical, s.tolerance + 1 + rng.range(0, 8));
+      model_add("marker_bits", marker_pair(9 + 5 * k), logical, s.tolerance + 1 + rng.range(0, 8));
+      model_add("marker_bits", marker_pair(10 + 5 * k), logical, s.tolerance + 1 + rng.range(0, 8));
+      model_add("slip", lane, marker_pair(24 + 4 * k) - 1, rng.range(1, lane_units - 1),
+                (k % 2) != 0 ? 2 : -2);
+    end
+    start(s);
+    leads = '{LANE_COUNT_LATENCY - 1, LANE_COUNT_LATENCY, LANE_COUNT_LATENCY + 1};
+
+    rng.shuffle(leads);
+    for (int k = 0; k < 3; k++) begin
+      int window;
+      window = window_edge(lane, 3 + 2 * k, 0);
+      mismatches.push_back(window);
+      snapshot_after("bad marker", lane, window, leads[k], mismatches, losses);
+    end
+
+    rng.shuffle(leads);
+    for (int k = 0; k < 3; k++) begin
+      int window;
+      mismatches.push_back(window_edge(lane, 9 + 5 * k, 0));
+      window = window_edge(lane, 10 + 5 * k, 0);
+      mismatches.push_back(window);
+      losses.push_back(window);
+      snapshot_after("lock loss", lane, window, leads[k], mismatches, losses);
+    end
+
+    // The check stands where the marker was expected, in the same word as
+    // the slipped marker
+    rng.shuffle(leads);
+    slipped = 0;
+    for (int k = 0; k < 3; k++) begin
+      int window;
+      window = window_edge(lane, 24 + 4 * k, slipped);
+      mismatches.push_back(window);
+      losses.push_back(window);
+      snapshot_after("slip", lane, window, leads[k], mismatches, losses);
+      slipped += (k % 2) != 0 ? 2 : -2;
+    end
+
+    wait_aligned(4 * period_words());
+    wait_pairs(board.pairs + 8, 1000);
+    final_checks();
+    require(model_get("align_losses") == 6 && model_get("alignments") == 7, $sformatf(
+            "model has %0d alignment losses and %0d alignments", model_get("align_losses"),
+            model_get("alignments")));
+    pass(40);
+  endtask
+
+  // ==========================================================================
+  // Skew near 16 marker periods
+  // ==========================================================================
+  // The last lane is 16 marker periods and some clocks behind the first, or
+  // as many clocks short of that, so its markers carry the counts of the
+  // others'. Alignment is declared on markers 16 instances apart, every pair
+  // is uncorrectable and the run ends the alignment. With the run check off
+  // the alignment stands. The clocks keep the lane map's completion and the
+  // end of the run clear of the guards around them.
+  task test_skew_16_periods();
+    fr_fec_tb_settings_t s;
+    int lead;
+    int last;
+    int clocks;
+    int middle_max;
+    int bits;
+    int order[$];
+    int losses;
+    int unflagged;
+    s          = settings;
+    s.run      = 3;
+    clocks     = rng.range(LANE_GUARD + 8, 60);
+    if (seed % 2 == 0) clocks = -clocks;
+    middle_max = clocks > 0 ? clocks - LANE_GUARD - 8 : 60 + clocks;
+    for (int l = 0; l < LANES; l++) order.push_back(l);
+    rng.shuffle(order);
+    foreach (order[p]) begin
+      model_set("perm", p, order[p]);
+      physical[order[p]] = p;
+    end
+    pick_two(lead, last);
+    bits = rng.range(0, LANE_BITS - 1);
+    for (int p = 0; p < LANES; p++) begin
+      if (p == lead) set_skew(p, 0, bits);
+      else if (p == last) set_skew(p, clocks, bits + 16 * s.am_period * LANE_PAIR_BITS);
+      else set_skew(p, rng.range(0, middle_max), bits);
+    end
+    start(s);
+
+    // The run ends the alignment
+    while (model_get("align_losses") == 0) begin
+      @(cycle_done);
+      if (edge_count > 24 * period_words() + 2000 || failures > 0) break;
+    end
+    require(model_get("alignments") >= 1 && model_get("align_losses") >= 1, $sformatf(
+            "model has %0d alignments and %0d alignment losses", model_get("alignments"),
+            model_get("align_losses")));
+    require(model_get("aligned_pair", lead) - model_get("aligned_pair", last) == 16 * s.am_period,
+            $sformatf("aligned on pairs %0d and %0d", model_get("aligned_pair", lead),
+                      model_get("aligned_pair", last)));
+    if (clocks > 0) require(model_get("skew", last) == clocks, $sformatf(
+                            "model gives the last lane a skew of %0d", model_get("skew", last)));
+    else require(model_get("skew", lead) == -clocks, $sformatf(
+                 "model gives the first lane a skew of %0d", model_get("skew", lead)));
+    check_status();
+    check_counters();
+
+    // With the run check off the alignment stands
+    s.run = 0;
+    settings = s;
+    write(ALIGN, 0);
+    quiet_restart();
+    wait_aligned(6 * period_words());
+    losses = model_get("align_losses");
+    wait_pairs(board.pairs + 24, 24 * 2 * PAIR_WORDS * 2 + 600);
+    check_status();
+    final_checks();
+    require(model_get("aligned") == 1 && model_get("align_losses") == losses,
+            "alignment ended with the run check off");
+    unflagged = 0;
+    foreach (board.flags_list[i]) if (board.flags_list[i] != 2'b11) unflagged++;
+    require(unflagged == 0, $sformatf("%0d of %0d pairs not flagged uncorrectable in both codewords",
+                                      unflagged, board.flags_list.size()));
+    pass(27);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task run();
@@ -1346,6 +1555,8 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       "fec_attempt_restart":   test_attempt_restart();
       "fec_attempt_unlock":    test_attempt_unlock();
       "fec_lock_latency":      test_lock_latency();
+      "fec_count_edge":        test_count_edge();
+      "fec_skew_16_periods":   test_skew_16_periods();
       default: begin
         fail($sformatf("unknown test %s", test_name));
         pass(0);
