@@ -40,6 +40,7 @@ class fr_fec_tb_env;
   int                  ctrl_landings   [$];
   int                  restart_landings[$];
   fr_fec_tb_settings_t settings;
+  int                  skew_bits       [LANES];
 
   function new(string test_name, int unsigned seed);
     this.test_name = test_name;
@@ -326,17 +327,17 @@ class fr_fec_tb_env;
     finish_queued();
   endtask
 
-  // Snapshot, then every counter read back
+  // Snapshot, then every counter read back, all queued back to back
   task check_counters(bit clear = 1'b0);
-    write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
+    queue_write(CNT_CTRL, clear ? CNT_CTRL_SNAPSHOT | CNT_CTRL_CLEAR : CNT_CTRL_SNAPSHOT);
     read_snapshot();
   endtask
 
   task read_snapshot();
-    addr_t list  [$];
-    data_t value;
+    addr_t list[$];
     counter_addresses(list);
-    foreach (list[i]) read(list[i], value);
+    foreach (list[i]) queue_read(list[i]);
+    finish_queued();
   endtask
 
   task read_counter(addr_t addr, output data_t value);
@@ -368,7 +369,8 @@ class fr_fec_tb_env;
     for (int p = 0; p < LANES; p++) begin
       model_set("perm", p, order[p]);
       physical[order[p]] = p;
-      model_set("skew_bits", p, rng.range(0, max_words * LANE_BITS + LANE_BITS - 1));
+      skew_bits[p] = rng.range(0, max_words * LANE_BITS + LANE_BITS - 1);
+      model_set("skew_bits", p, skew_bits[p]);
     end
   endfunction
 
