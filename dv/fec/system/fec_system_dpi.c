@@ -100,6 +100,7 @@ typedef struct {
   int placed[LANES];
   int tries[LANES];
   long offset[LANES];
+  long placed_from[LANES];
   long places[LANES];
   long losses[LANES];
   long compared_bits[LANES];
@@ -127,6 +128,9 @@ typedef struct {
   long restart_edge;
   long restart_window;
   int realign;
+  long held_pair;
+  int held_complete;
+  long drained;
   long pairs_checked;
   long pairs_failed;
   long pairs_unknown;
@@ -206,6 +210,7 @@ void *fr_system_new(int seed, int decode_latency) {
   for (int p = 0; p < LANES; p++) s->perm[p] = p;
   s->next_pair = -1;
   s->first_pair = -1;
+  s->held_pair = -1;
   fec_model_set(s->fec, "am_period", -1, s->am_period);
   fec_model_set(s->fec, "marker_phase", -1, s->marker_phase);
   return s;
@@ -408,6 +413,7 @@ static void place(fr_system *s, int p, long r) {
     while (skips->next < skips->count && skips->bit[skips->next] < found) skips->next++;
     s->placed[p] = 1;
     s->offset[p] = found - r;
+    s->placed_from[p] = r;
     s->places[p]++;
     s->tries[p] = 0;
     note(s, 0, "lane %d: received bit %ld is sent bit %ld", p, r, found);
@@ -617,6 +623,7 @@ static void begin_pair(fr_system *s, long edge, int marker) {
     s->next_pair = -1;
     if (!marker) note(s, 1, "edge %ld: the first pair after RESTART has fec_marker low", edge);
   }
+  if (s->realign) s->drained++;
   s->pair = identify(s, edge, marker);
   if (s->next_pair >= 0 && s->pair != s->next_pair) {
     note(s, 1, "edge %ld: pair %ld follows pair %ld", edge, s->pair, s->next_pair - 1);
@@ -740,6 +747,7 @@ int fr_system_output_word(void *handle, int edge, int start, int marker, int fla
   if (s->word == PAIR_WORDS) {
     s->in_pair = 0;
     s->pairs_checked++;
+    if (s->pair == s->held_pair) s->held_complete = 1;
     if (s->pair_decode_units || s->pair_sent_units || s->failures != before) s->pairs_failed++;
     if (s->received_known && (s->result[0].symbols || s->result[1].symbols)) s->pairs_corrected++;
     if (s->counting) take_counts(s);
@@ -780,6 +788,9 @@ void fr_system_restart(void *handle, int edge, int window) {
   s->restart_window = window;
   s->realign = 1;
   s->first_pair = -1;
+  s->held_pair = s->in_pair ? s->pair : -1;
+  s->held_complete = 0;
+  s->drained = 0;
 }
 
 /* The expected counters as they stand, for a snapshot about to be taken */
@@ -795,16 +806,19 @@ void fr_system_mark(void *handle) {
 /* The marker of the first pair presented starts in lane word W of physical
  * lane p, and its check is made when word W + 1 is accepted. The skew is
  * the distance of that edge from the earliest lane's. */
-static long check_edge(const fr_system *s, int p) {
-  long r;
+static long marker_check_edge(const fr_system *s, int p, long n) {
+  long r = s->skew_bits[p] + n * LANE_PAIR_BITS - s->offset[p];
   long word;
 
-  if (s->first_pair < 0 || !s->placed[p]) return -1;
-  r = s->skew_bits[p] + s->first_pair * LANE_PAIR_BITS - s->offset[p];
   if (r < 0) return -1;
   word = r / LANE_WORD_BITS + 1;
   if (word >= s->word_edges[p]) return -1;
   return s->word_edge[p][word];
+}
+
+static long check_edge(const fr_system *s, int p) {
+  if (s->first_pair < 0 || !s->placed[p]) return -1;
+  return marker_check_edge(s, p, s->first_pair);
 }
 
 static int expected_skew(const fr_system *s, int lane) {
@@ -816,6 +830,79 @@ static int expected_skew(const fr_system *s, int lane) {
     if (earliest < 0 || edge < earliest) earliest = edge;
   }
   return (int)(check_edge(s, lane) - earliest);
+}
+
+/* ----------------------------------------------------------------------------
+ * Markers and bursts as received
+ * ------------------------------------------------------------------------- */
+/* Bits in which the marker of pair n, as physical lane p delivered it,
+ * differs from the marker as encoded, or -1 where the received bits are not
+ * known */
+int fr_system_marker_distance(void *handle, int lane, int pair) {
+  fr_system *s = (fr_system *)handle;
+  const fec_tx_pair_t *encoded;
+  long r;
+  int distance = 0;
+
+  if (lane < 0 || lane >= LANES || !is_marker_pair(s, pair)) return -1;
+  if (!s->placed[lane] || s->skipped_tracked[lane]) return -1;
+  r = s->skew_bits[lane] + pair * LANE_PAIR_BITS - s->offset[lane];
+  if (r < s->placed_from[lane] || r + FEC_MARKER_BITS > s->received[lane].bits) return -1;
+  encoded = encoded_pair(s, pair);
+  for (int i = 0; i < FEC_MARKER_BITS; i++) {
+    int k = (i / FEC_UNIT_BITS) * LANES + s->perm[lane];
+    int within = i % FEC_UNIT_BITS;
+    int sent = (encoded->sent[within / FEC_SYMBOL_BITS][k] >> (within % FEC_SYMBOL_BITS)) & 1;
+    distance += sent != string_bit(&s->received[lane], r + i);
+  }
+  return distance;
+}
+
+/* Markers of physical lane p beyond the tolerance whose counts land in
+ * [first_edge, last_edge), the count of a marker landing the given latency
+ * after the edge that accepts the second word of its window. Every marker
+ * in that span is taken as checked, so the span must see the lane in
+ * confirm or locked. Returns -1 when such a marker is not known. */
+int fr_system_bad_markers(void *handle, int lane, int first_edge, int last_edge, int tolerance,
+                          int latency) {
+  fr_system *s = (fr_system *)handle;
+  int bad = 0;
+
+  if (lane < 0 || lane >= LANES || !s->placed[lane]) return -1;
+  for (long n = s->marker_phase;; n += s->am_period) {
+    long r = s->skew_bits[lane] + n * LANE_PAIR_BITS - s->offset[lane];
+    long edge;
+    int distance;
+
+    if (r < 0) continue;
+    edge = marker_check_edge(s, lane, n);
+    if (edge < 0 || edge + latency >= last_edge) break;
+    if (edge + latency < first_edge) continue;
+    distance = fr_system_marker_distance(handle, lane, (int)n);
+    if (distance < 0) {
+      note(s, 1, "lane %d: the marker of pair %ld, counted at edge %ld, was not received in a "
+                 "known place", lane, n, edge + latency);
+      return -1;
+    }
+    bad += distance > tolerance;
+  }
+  return bad;
+}
+
+/* With received 1, the symbols that the model's decoder corrects in codeword
+ * c of pair n as received, -1 when it is uncorrectable and -2 when the pair
+ * was not received in a known place. With received 0, the symbol errors of
+ * the model's pair on the lanes. */
+int fr_system_outcome(void *handle, int pair, int codeword, int received) {
+  fr_system *s = (fr_system *)handle;
+  gf_t word[2][FEC_N];
+  fec_decode_t result;
+
+  if (pair < 0 || codeword < 0 || codeword > 1 || !pair_sent(s, pair)) return -2;
+  if (!received) return encoded_pair(s, pair)->errors[codeword];
+  if (!gather_pair(s, pair, 1, word)) return -2;
+  rs_decode(word[codeword], &result);
+  return result.correctable ? result.symbols : -1;
 }
 
 /* ----------------------------------------------------------------------------
@@ -838,6 +925,18 @@ long long fr_system_get(void *handle, const char *key, int index) {
   if (!strcmp(key, "backward_slips")) return s->receiver[lane]->channel.backward_slips;
   if (!strcmp(key, "first_pair")) return s->first_pair;
   if (!strcmp(key, "in_pair")) return s->in_pair;
+  if (!strcmp(key, "pair")) return s->pair;
+  if (!strcmp(key, "held_pair")) return s->held_pair;
+  if (!strcmp(key, "held_complete")) return s->held_complete;
+  if (!strcmp(key, "drained")) return s->drained;
+  if (!strcmp(key, "pairs_built")) {
+    const fec_model_t *model = (const fec_model_t *)s->fec;
+    long built = 0;
+    for (int p = 0; p < LANES; p++) {
+      if (model->stream[p].next_pair > built) built = model->stream[p].next_pair;
+    }
+    return built;
+  }
   if (!strcmp(key, "skew")) return expected_skew(s, lane);
   if (!strcmp(key, "placed")) return s->placed[lane];
   if (!strcmp(key, "places")) return s->places[lane];

@@ -94,7 +94,7 @@ $(FEC_SYSTEM_FILES): $(FEC_SYSTEM_RX) $(FEC_SYSTEM_FEC)
 # injects symbol errors on both sides of the correction limit and puts one
 # lane near the top of the skew window. fec_system_fast runs one lane at
 # +200 ppm, where every backward slip loses a symbol.
-FEC_SYSTEM_TESTS ?= fec_system:1 fec_system:2 fec_system_late:1 fec_system_errors:3 \
+FEC_SYSTEM_TESTS ?= fec_system:1 fec_system_events:2 fec_system_late:1 fec_system_errors:3 \
                     fec_system_fast:4
 
 FEC_SYSTEM_RECORD = record() { \

@@ -106,6 +106,25 @@ module tb_fec_system;
     input int     index
   );
   import "DPI-C" function string fr_system_message(input chandle system);
+  import "DPI-C" function int fr_system_marker_distance(
+    input chandle system,
+    input int     lane,
+    input int     pair
+  );
+  import "DPI-C" function int fr_system_bad_markers(
+    input chandle system,
+    input int     lane,
+    input int     first_edge,
+    input int     last_edge,
+    input int     tolerance,
+    input int     latency
+  );
+  import "DPI-C" function int fr_system_outcome(
+    input chandle system,
+    input int     pair,
+    input int     codeword,
+    input int     received
+  );
 
   // ==========================================================================
   // Settings
@@ -161,6 +180,22 @@ module tb_fec_system;
   // RESTART starts at it and not one marker period later
   localparam int MARKER_PHASE   = 11;
 
+  // Lane events of fec_system_events, placed once the decoder is aligned.
+  // One marker pair is corrupted on three lanes, by the tolerance on one and
+  // by one bit more on the other two, and on one of those two again in the
+  // following markers until one short of the loss limit. Three pairs of that
+  // marker period carry a burst on one lane from unit 100. Each burst starts
+  // with symbol A of a unit, so 300, 310 and 320 bits give 15 + 15, 16 + 15
+  // and 16 + 16 symbols in A and B.
+  localparam int          MARKER_TOLERANCE   = 3;
+  localparam int          MARKER_LOSS        = 3;
+  localparam logic [31:0] MARKER_RESET       = 32'h0003_0203;
+  localparam int          LANE_COUNT_LATENCY = 6;
+  localparam int          BURSTS             = 3;
+  localparam int          BURST_FIRST_BIT    = 100 * fr_fec_pkg::UNIT_BITS;
+  localparam int          BURST_LENGTH[BURSTS] = '{300, 310, 320};
+  localparam int          BURST_SPACING      = 2;
+
   // Bring-up and run lengths in clocks
   localparam int RESET_CLOCKS   = 4;
   localparam int LOCK_LIMIT     = 6000;
@@ -208,6 +243,7 @@ module tb_fec_system;
   // FEC registers
   localparam logic [12:0] FEC_CTRL                 = 13'h000;
   localparam logic [12:0] FEC_AM_PERIOD            = 13'h004;
+  localparam logic [12:0] FEC_MARKER               = 13'h008;
   localparam logic [12:0] FEC_STATUS               = 13'h010;
   localparam logic [12:0] FEC_CNT_CTRL             = 13'h014;
   localparam logic [12:0] FEC_LANE_STATUS          = 13'h020;
@@ -322,6 +358,7 @@ module tb_fec_system;
   bit                              inject;
   bit                              fast;
   int                              fast_lane;
+  bit                              events;
   int                              output_words;
   int                              landing_edge;
   int                              backward_history[RECEIVERS] [$];
@@ -336,6 +373,21 @@ module tb_fec_system;
   bit                              late_period;
   int                              last_word_edge;
   bit                              pair_done;
+  bit                              pair_started;
+  int                              snapshot_edge;
+  int                              clear_edge;
+
+  // Lane events
+  int                              event_pair;
+  int                              burst_pair     [   BURSTS];
+  int                              burst_lane;
+  int                              within_lane;
+  int                              single_lane;
+  int                              double_lane;
+  int                              events_edge;
+  logic            [         31:0] mismatch_before[RECEIVERS];
+  int                              bad_markers    [RECEIVERS];
+  int                              pairs_before_restart;
 
   // Lane word gathering
   logic            [LANE_BITS-1:0] gather         [RECEIVERS];
@@ -700,6 +752,7 @@ module tb_fec_system;
     if (!checking) return;
     if (!synced && !fec_start) return;
     synced = 1'b1;
+    if (fec_start) pair_started = 1'b1;
     for (int c = 0; c < OUTPUT_CHUNKS; c++) begin
       fr_system_output_chunk(system, c, 32'(fec_data >> (32 * c)));
     end
@@ -731,8 +784,10 @@ module tb_fec_system;
   // FEC checks
   // ==========================================================================
   // The CLEAR and the RESTART land in the gap after a pair's last word
-  // when the lanes are aligned, so that no pair's counts straddle the CLEAR
-  task automatic restart();
+  // when the lanes are aligned, so that no pair's counts straddle the CLEAR.
+  // With in_pair the RESTART waits for the next pair's first word and lands
+  // while that pair is presented, when the pair after it is being gathered.
+  task automatic restart(bit in_pair);
     logic [31:0] status;
     int          asked;
     read(FEC_PORT, FEC_STATUS, status);
@@ -745,10 +800,24 @@ module tb_fec_system;
     end
     fr_system_clear(system);
     write(FEC_PORT, FEC_CNT_CTRL, FEC_CNT_CLEAR);
+    clear_edge = landing_edge;
+    if (in_pair) begin
+      pair_started = 1'b0;
+      asked        = edge_count;
+      while (!pair_started && edge_count < asked + 2 * PAIR_CLOCKS) wait_clocks(1);
+      require(pair_started, "no pair presented after the CLEAR");
+    end
     write(FEC_PORT, FEC_CTRL, FEC_CTRL_CORRECT | FEC_CTRL_INDICATE | FEC_CTRL_RESTART);
     restart_edge = edge_count;
     fr_system_restart(system, restart_edge, DRAIN_CLOCKS);
-    $display("tb: RESTART at edge %0d", restart_edge);
+    $display("tb: RESTART at edge %0d, landed at edge %0d", restart_edge, landing_edge);
+    if (in_pair) begin
+      require(fr_system_get(system, "held_pair", 0) >= 0, $sformatf(
+              "the RESTART at edge %0d landed after the last word of the pair it was meant for",
+              landing_edge));
+      $display("tb: RESTART landed while pair %0d was presented", fr_system_get(
+               system, "held_pair", 0));
+    end
   endtask
 
   task automatic wait_aligned();
@@ -864,6 +933,7 @@ module tb_fec_system;
     if (!fast) wait_until(last_word_edge + SNAPSHOT_DELAY);
     fr_system_mark(system);
     write(FEC_PORT, FEC_CNT_CTRL, FEC_CNT_SNAPSHOT);
+    snapshot_edge = landing_edge;
   endtask
 
   task automatic check_count(logic [12:0] addr, string name, longint expected);
@@ -909,7 +979,7 @@ module tb_fec_system;
     for (int p = 0; p < RECEIVERS; p++) begin
       logic [31:0] value;
       read(FEC_PORT, FEC_CNT_MISMATCH + 13'(4 * p), value);
-      $display("tb: %-24s %0d", $sformatf("CNT_MISMATCH[%0d]", p), value);
+      if (!events) $display("tb: %-24s %0d", $sformatf("CNT_MISMATCH[%0d]", p), value);
       if (p == fast_lane) begin
         require(value != 0, $sformatf("no bad marker counted on lane %0d, which loses symbols", p));
       end
@@ -932,6 +1002,195 @@ module tb_fec_system;
     require(beyond > 0 && fr_system_get(system, "expected", EXPECT_UNCORRECTABLE) > 0,
             "no codeword beyond the correction limit was counted");
   endfunction
+
+  // ==========================================================================
+  // Lane events
+  // ==========================================================================
+  function automatic void add_item(string kind, int a, int b, int c, int d);
+    if (fr_system_add(system, kind, a, b, c, d) != 0) begin
+      stop($sformatf("FEC model refused item %s %0d %0d %0d %0d", kind, a, b, c, d));
+    end
+  endfunction
+
+  // The lanes with the fewest receiver bit errors so far carry the events, so
+  // that a receiver error rarely meets a corrupted marker or a burst. Every
+  // event lies beyond the pairs that the model has built. The snapshot taken
+  // here lands before the first corrupted marker is checked, so the markers
+  // counted up to the next snapshot are those of the events.
+  task automatic plan_events();
+    logic [31:0] value;
+    int          order[RECEIVERS];
+    int          pick;
+    int          swap;
+    int          first;
+
+    for (int p = 0; p < RECEIVERS; p++) order[p] = p;
+    for (int i = 0; i < RECEIVERS; i++) begin
+      pick = i;
+      for (int j = i + 1; j < RECEIVERS; j++) begin
+        if (fr_system_get(system, "bit_errors", order[j]) <
+            fr_system_get(system, "bit_errors", order[pick]))
+          pick = j;
+      end
+      swap        = order[i];
+      order[i]    = order[pick];
+      order[pick] = swap;
+    end
+    within_lane = order[0];
+    burst_lane  = order[0];
+    single_lane = order[1];
+    double_lane = order[2];
+
+    read(FEC_PORT, FEC_MARKER, value);
+    require(value == MARKER_RESET, $sformatf("MARKER reads 0x%08h, reset value 0x%08h expected",
+                                             value, MARKER_RESET));
+
+    first      = int'(fr_system_get(system, "pairs_built", 0)) + 1;
+    event_pair = MARKER_PHASE + AM_PERIOD * ((first - MARKER_PHASE + AM_PERIOD - 1) / AM_PERIOD);
+    for (int k = 0; k < MARKER_LOSS - 1; k++) begin
+      add_item("marker_bits", event_pair + AM_PERIOD * k, logical[within_lane], MARKER_TOLERANCE, 0);
+      add_item("marker_bits", event_pair + AM_PERIOD * k, logical[double_lane],
+               MARKER_TOLERANCE + 1, 0);
+    end
+    add_item("marker_bits", event_pair, logical[single_lane], MARKER_TOLERANCE + 1, 0);
+    for (int b = 0; b < BURSTS; b++) begin
+      burst_pair[b] = event_pair + BURST_SPACING * (b + 1);
+      add_item("burst_bits", burst_pair[b], logical[burst_lane], BURST_FIRST_BIT, BURST_LENGTH[b]);
+    end
+
+    write(FEC_PORT, FEC_CNT_CTRL, FEC_CNT_SNAPSHOT);
+    events_edge = landing_edge;
+    for (int p = 0; p < RECEIVERS; p++) begin
+      read(FEC_PORT, FEC_CNT_MISMATCH + 13'(4 * p), mismatch_before[p]);
+    end
+    $display(
+        "tb: events from pair %0d: %0d marker bits flipped on lane %0d, %0d on lane %0d, %0d on lane %0d in %0d markers, bursts of %0d, %0d and %0d bits on lane %0d in pairs %0d, %0d and %0d",
+        event_pair, MARKER_TOLERANCE, within_lane, MARKER_TOLERANCE + 1, single_lane,
+        MARKER_TOLERANCE + 1, double_lane, MARKER_LOSS - 1, BURST_LENGTH[0], BURST_LENGTH[1],
+        BURST_LENGTH[2], burst_lane, burst_pair[0], burst_pair[1], burst_pair[2]);
+  endtask
+
+  // Lock and alignment must hold until every event's pair has been presented
+  task automatic watch_events();
+    logic [31:0] status;
+    int          last;
+    bit          kept;
+    last = burst_pair[BURSTS-1];
+    if (event_pair + AM_PERIOD * (MARKER_LOSS - 2) > last) begin
+      last = event_pair + AM_PERIOD * (MARKER_LOSS - 2);
+    end
+    kept = 1'b1;
+    while (fr_system_get(system, "pairs_checked", 0) < MINIMUM_PAIRS ||
+           fr_system_get(system, "pair", 0) <= last) begin
+      if (edge_count > events_edge + 4 * PERIOD_CLOCKS) begin
+        stop($sformatf("pair %0d not presented %0d clocks after the events were placed", last + 1,
+                       4 * PERIOD_CLOCKS));
+      end
+      read(FEC_PORT, FEC_STATUS, status);
+      if (kept && status != FEC_STATUS_ALL) begin
+        fail($sformatf("STATUS 0x%0h during the lane events", status));
+        kept = 1'b0;
+      end
+      for (int p = 0; p < RECEIVERS; p++) begin
+        read(FEC_PORT, FEC_LANE_STATUS + 13'(4 * p), status);
+        if (kept && (status[1:0] != 2'(LOCK_LOCKED) || int'(status[15:8]) != logical[p])) begin
+          fail($sformatf("LANE_STATUS[%0d] 0x%08h during the lane events", p, status));
+          kept = 1'b0;
+        end
+      end
+      wait_clocks(range(20, 60));
+    end
+  endtask
+
+  // Bad markers counted on each lane since a base, against the markers beyond
+  // the tolerance as the receivers delivered them
+  task automatic check_mismatch(int first_edge);
+    logic [31:0] value;
+    for (int p = 0; p < RECEIVERS; p++) begin
+      read(FEC_PORT, FEC_CNT_MISMATCH + 13'(4 * p), value);
+      bad_markers[p] = fr_system_bad_markers(system, p, first_edge, snapshot_edge,
+                                             MARKER_TOLERANCE, LANE_COUNT_LATENCY);
+      $display("tb: %-24s %0d, expected %0d + %0d bad markers from edge %0d to %0d",
+               $sformatf("CNT_MISMATCH[%0d]", p), value, mismatch_before[p], bad_markers[p],
+               first_edge, snapshot_edge);
+      require(bad_markers[p] >= 0, $sformatf("lane %0d: markers not known", p));
+      require(longint'(value) == longint'(mismatch_before[p]) + bad_markers[p], $sformatf(
+              "CNT_MISMATCH[%0d] is %0d, expected %0d", p, value,
+              longint'(mismatch_before[p]) + bad_markers[p]));
+    end
+  endtask
+
+  // The markers and bursts must have reached the decoder as injected, with
+  // the outcomes they were chosen for
+  task automatic check_events();
+    int distance;
+    int line;
+    int outcome;
+    int symbols;
+    int expected;
+
+    require(bad_markers[within_lane] == 0, $sformatf(
+            "%0d bad markers on lane %0d, whose markers are within the tolerance",
+            bad_markers[within_lane], within_lane));
+    require(bad_markers[single_lane] == 1, $sformatf("%0d bad markers on lane %0d, 1 injected",
+                                                     bad_markers[single_lane], single_lane));
+    require(bad_markers[double_lane] == MARKER_LOSS - 1, $sformatf(
+            "%0d bad markers on lane %0d, %0d injected", bad_markers[double_lane], double_lane,
+            MARKER_LOSS - 1));
+    for (int k = 0; k < MARKER_LOSS - 1; k++) begin
+      distance = fr_system_marker_distance(system, within_lane, event_pair + AM_PERIOD * k);
+      $display("tb: marker of pair %0d on lane %0d received %0d bits off", event_pair +
+               AM_PERIOD * k, within_lane, distance);
+      require(distance == MARKER_TOLERANCE, $sformatf("lane %0d: marker received %0d bits off",
+                                                      within_lane, distance));
+      distance = fr_system_marker_distance(system, double_lane, event_pair + AM_PERIOD * k);
+      $display("tb: marker of pair %0d on lane %0d received %0d bits off", event_pair +
+               AM_PERIOD * k, double_lane, distance);
+      require(distance == MARKER_TOLERANCE + 1, $sformatf(
+              "lane %0d: marker received %0d bits off", double_lane, distance));
+    end
+    distance = fr_system_marker_distance(system, single_lane, event_pair);
+    $display("tb: marker of pair %0d on lane %0d received %0d bits off", event_pair, single_lane,
+             distance);
+    require(distance == MARKER_TOLERANCE + 1, $sformatf("lane %0d: marker received %0d bits off",
+                                                        single_lane, distance));
+
+    for (int b = 0; b < BURSTS; b++) begin
+      symbols = (BURST_LENGTH[b] + fr_fec_pkg::SYMBOL_W - 1) / fr_fec_pkg::SYMBOL_W;
+      for (int c = 0; c < 2; c++) begin
+        expected = c == 0 ? (symbols + 1) / 2 : symbols / 2;
+        line     = fr_system_outcome(system, burst_pair[b], c, 0);
+        outcome  = fr_system_outcome(system, burst_pair[b], c, 1);
+        $display("tb: burst pair %0d codeword %s: %0d symbol errors on the lanes, decoded %0d",
+                 burst_pair[b], c == 0 ? "A" : "B", line, outcome);
+        require(line == expected, $sformatf(
+                "burst pair %0d codeword %0d has %0d symbol errors, %0d expected", burst_pair[b],
+                c, line, expected));
+        expected = expected <= fr_fec_pkg::T ? expected : -1;
+        require(outcome == expected, $sformatf(
+                "burst pair %0d codeword %0d decodes to %0d as received, %0d expected",
+                burst_pair[b], c, outcome, expected));
+      end
+    end
+  endtask
+
+  // The pair presented when the RESTART landed leaves in full, the pair then
+  // being gathered never leaves, and the next pair is the marker pair of the
+  // new alignment
+  task automatic check_drain();
+    longint held;
+    longint first;
+    held  = fr_system_get(system, "held_pair", 0);
+    first = fr_system_get(system, "first_pair", 0);
+    $display("tb: pair %0d left in full after the RESTART, %0d more before pair %0d of the new alignment",
+             held, fr_system_get(system, "drained", 0), first);
+    require(held >= 0 && fr_system_get(system, "held_complete", 0) != 0, $sformatf(
+            "pair %0d, presented when the RESTART landed, did not leave in full", held));
+    require(fr_system_get(system, "drained", 0) == 0, $sformatf(
+            "%0d pairs began after the RESTART", fr_system_get(system, "drained", 0)));
+    require(first > held + 1, $sformatf(
+            "pair %0d, which was being gathered at the RESTART, left the decoder", held + 1));
+  endtask
 
   task automatic report_receivers();
     logic [31:0] status;
@@ -1001,17 +1260,36 @@ module tb_fec_system;
     if (late_period) wait_confirm();
     checking = 1'b1;
     show_lane_status();
-    restart();
+    restart(1'b0);
     if (fast) begin
       check_unaligned();
     end else begin
       wait_aligned();
+      if (events) plan_events();
       check_lane_status();
+      if (events) watch_events();
       while (fr_system_get(system, "pairs_checked", 0) < MINIMUM_PAIRS) wait_clocks(10);
     end
 
     take_snapshot();
     check_counters();
+
+    // A second RESTART, while aligned and with a pair being presented, and a
+    // new alignment on clean markers
+    if (events) begin
+      check_mismatch(events_edge);
+      check_events();
+      pairs_before_restart = int'(fr_system_get(system, "pairs_checked", 0));
+      restart(1'b1);
+      wait_aligned();
+      check_lane_status();
+      check_drain();
+      while (fr_system_get(system, "pairs_checked", 0) <= AM_PERIOD) wait_clocks(10);
+      take_snapshot();
+      check_counters();
+      foreach (mismatch_before[p]) mismatch_before[p] = '0;
+      check_mismatch(clear_edge);
+    end
     report_receivers();
     read(FEC_PORT, FEC_STATUS, status);
     if (fast) begin
@@ -1024,6 +1302,10 @@ module tb_fec_system;
     pairs = int'(fr_system_get(system, "pairs_checked", 0));
     if (fast) begin
       require(output_words == 0, $sformatf("%0d output words", output_words));
+    end else if (events) begin
+      require(pairs_before_restart >= MINIMUM_PAIRS, $sformatf(
+              "%0d pairs checked before the second RESTART, fewer than %0d", pairs_before_restart,
+              MINIMUM_PAIRS));
     end else begin
       require(pairs >= MINIMUM_PAIRS, $sformatf(
               "%0d pairs checked, fewer than %0d", pairs, MINIMUM_PAIRS));
@@ -1050,7 +1332,8 @@ module tb_fec_system;
     late_period = test_name == "fec_system_late";
     inject      = test_name == "fec_system_errors";
     fast        = test_name == "fec_system_fast";
-    if (!late_period && !inject && !fast && test_name != "fec_system") begin
+    events      = test_name == "fec_system_events";
+    if (!late_period && !inject && !fast && !events && test_name != "fec_system") begin
       stop($sformatf("no test %s", test_name));
     end
     random_state   = 64'h2545_F491_4F6C_DD1D ^ {32'h0, seed};
@@ -1060,6 +1343,7 @@ module tb_fec_system;
     checking       = 1'b0;
     synced         = 1'b0;
     pair_done      = 1'b0;
+    pair_started   = 1'b0;
     last_word_edge = 0;
     output_words   = 0;
     landing_edge   = 0;
