@@ -187,14 +187,14 @@ module tb_fec_system;
   // marker period carry a burst on one lane from unit 100. Each burst starts
   // with symbol A of a unit, so 300, 310 and 320 bits give 15 + 15, 16 + 15
   // and 16 + 16 symbols in A and B.
-  localparam int          MARKER_TOLERANCE   = 3;
-  localparam int          MARKER_LOSS        = 3;
-  localparam logic [31:0] MARKER_RESET       = 32'h0003_0203;
-  localparam int          LANE_COUNT_LATENCY = 6;
-  localparam int          BURSTS             = 3;
-  localparam int          BURST_FIRST_BIT    = 100 * fr_fec_pkg::UNIT_BITS;
+  localparam int          MARKER_TOLERANCE     = 3;
+  localparam int          MARKER_LOSS          = 3;
+  localparam logic [31:0] MARKER_RESET         = 32'h0003_0203;
+  localparam int          LANE_COUNT_LATENCY   = 6;
+  localparam int          BURSTS               = 3;
+  localparam int          BURST_FIRST_BIT      = 100 * fr_fec_pkg::UNIT_BITS;
   localparam int          BURST_LENGTH[BURSTS] = '{300, 310, 320};
-  localparam int          BURST_SPACING      = 2;
+  localparam int          BURST_SPACING        = 2;
 
   // Bring-up and run lengths in clocks
   localparam int RESET_CLOCKS   = 4;
