@@ -526,6 +526,210 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   endtask
 
   // ==========================================================================
+  // Alignment loss at every word of a pair
+  // ==========================================================================
+  // Decoder words of the next pair in hand the given clocks after pair index
+  // of an alignment left the gearbox, with a lane word read every clock, or
+  // -1 where a whole pair would be in hand
+  function int words_in_hand(int index, int clocks);
+    int bits;
+    bits = ((index + 1) * LANE_PAIR_BITS + LANE_BITS - 1) / LANE_BITS * LANE_BITS -
+        (index + 1) * LANE_PAIR_BITS + clocks * LANE_BITS;
+    if (clocks < 0 || bits >= LANE_PAIR_BITS) return -1;
+    return bits / (SLICE_UNITS * UNIT_BITS);
+  endfunction
+
+  // A slip of two bits just before the given marker, or bad markers at it
+  // and at the one before
+  function void end_fault(int lane, int marker, bit slip, int sign, int tolerance);
+    if (slip) begin
+      model_add("slip", lane, marker_pair(marker) - 1, rng.range(1, LANE_PAIR_BITS / UNIT_BITS - 1),
+                2 * sign);
+    end else begin
+      model_add("marker_bits", marker_pair(marker - 1), logical_of(lane),
+                tolerance + 1 + rng.range(0, 3));
+      model_add("marker_bits", marker_pair(marker), logical_of(lane),
+                tolerance + 1 + rng.range(0, 3));
+    end
+  endfunction
+
+  function int words_missed(int hits[PAIR_WORDS]);
+    int missed;
+    missed = 0;
+    foreach (hits[w]) if (hits[w] == 0) missed++;
+    return missed;
+  endfunction
+
+  // One lane leads the others by more than the tag limit and ends every
+  // alignment, by a bit slip on odd seeds and by LOSS bad markers on even
+  // ones. It stalls for a clock after each end, so that the next end falls
+  // a clock later against the gearbox and the ends sweep a whole pair. The
+  // lane locks a marker after the others, so every realignment follows one
+  // skew error.
+  //
+  // The block's own end is placed from its outputs. The last pair kept left
+  // the gearbox DECODE_LATENCY clocks before its last word, and the first
+  // pair dropped would have left the model's pair spacing later. The end
+  // lies between the two, within a clock of the tag limit after the lane
+  // event, and one latency must fit every end. Ends go on past a pair's
+  // worth of clocks until both the model's and the block's have met every
+  // word, because the marker offsets move the ends by a clock either way.
+  task test_align_loss_words();
+    fr_fec_tb_settings_t s;
+    int words       [LANES];
+    int hits        [PAIR_WORDS];
+    int block_hits  [PAIR_WORDS];
+    int end_edges   [$];
+    int last_gearbox[$];
+    int last_index  [$];
+    int tx_base     [$];
+    int ends;
+    int lane;
+    int lead;
+    int marker;
+    int lowest;
+    int highest;
+    bit slip;
+    s         = settings;
+    s.confirm = 1;
+    s.loss    = 2;
+    slip      = seed % 2 == 1;
+    lead      = TAG_LIMIT + 8 + pair_spacing() + 5;
+    lane      = rng.range(0, LANES - 1);
+    for (int p = 0; p < LANES; p++) words[p] = p == lane ? 0 : lead + rng.range(0, 16);
+    place_lanes(words, 1'b0);
+    set_skew(lane, 0, rng.range(0, 7) * 32 + rng.range(4, 27));
+    marker = slip ? 3 : 4;
+    end_fault(lane, marker, slip, -1, s.tolerance);
+    start(s);
+    wait_aligned(8 * period_words() + 400);
+    tx_base.push_back(model_get("tx_base"));
+    lowest  = -(1 << 20);
+    highest = 1 << 20;
+
+    ends = 0;
+    while (failures == 0) begin
+      int  end_edge;
+      int  newest;
+      int  position;
+      int  last;
+      int  gearbox;
+      int  model_last;
+      int  model_next;
+      int  in_decoder;
+      int  waited;
+      bit  more;
+
+      // End in the model, and the word of the pair in its gearbox
+      require(model_get("align_losses") == ends, $sformatf(
+              "end %0d came before it was awaited", ends));
+      waited = 0;
+      while (model_get("align_losses") == ends) begin
+        @(cycle_done);
+        if (++waited > 6 * period_words()) break;
+      end
+      if (model_get("align_losses") != ends + 1) begin
+        fail($sformatf("end %0d: %0d alignment losses in the model", ends,
+                       model_get("align_losses")));
+        break;
+      end
+      end_edge = edge_count;
+      newest   = -1;
+      for (int k = 0; k < fec_model_pairs(model); k++)
+      if (fec_model_pair_info(model, k, "edge") <= end_edge) newest = k;
+      position = newest < 0 ? -1 : words_in_hand(fec_model_pair_info(model, newest, "index"),
+                                                 end_edge - fec_model_pair_info(model, newest, "edge"));
+      require(position >= 0, $sformatf("end %0d: no pair in the model's gearbox", ends));
+      if (position >= 0) hits[position]++;
+      model_add("stall", lane, edge_count + 2 - model_get("start_edge"), 1);
+
+      // Pairs of the alignment that ended, each one due by now
+      cycles(LANE_GUARD + SETTLE_CLOCKS);
+      last       = -1;
+      in_decoder = 0;
+      foreach (board.alignments[k]) begin
+        if (board.alignments[k] != ends + 1) continue;
+        last = k;
+        if (board.first_edges[k] + PAIR_WORDS - 1 > end_edge &&
+            board.first_edges[k] + PAIR_WORDS - 1 - DECODE_LATENCY <= end_edge)
+          in_decoder++;
+      end
+      if (last < 0 || board.latency.size() != board.first_edges.size()) begin
+        fail($sformatf("end %0d: the alignment presented no whole pair", ends));
+        break;
+      end
+      gearbox    = board.first_edges[last] + PAIR_WORDS - 1 - DECODE_LATENCY;
+      model_last = board.first_edges[last] + PAIR_WORDS - 1 - board.latency[last];
+      model_next = model_last + (1 << 20);
+      for (int k = fec_model_pairs(model) - 1; k >= 0; k--)
+      if (fec_model_pair_info(model, k, "alignment") == ends + 1)
+        model_next = fec_model_pair_info(model, k, "edge");
+      require(in_decoder > 0, $sformatf("end %0d: no whole pair inside the decoder", ends));
+      require(gearbox - end_edge <= TAG_LIMIT + 1, $sformatf(
+              "end %0d: a pair kept that left the gearbox %0d clocks after the lane event", ends,
+              gearbox - end_edge));
+      require(gearbox + model_next - model_last > end_edge, $sformatf(
+              "end %0d: a pair dropped that left the gearbox %0d clocks before the lane event",
+              ends, end_edge - gearbox - model_next + model_last));
+      if (gearbox - end_edge > lowest) lowest = gearbox - end_edge;
+      if (gearbox + model_next - model_last - 1 - end_edge < highest)
+        highest = gearbox + model_next - model_last - 1 - end_edge;
+      end_edges.push_back(end_edge);
+      last_gearbox.push_back(gearbox);
+      last_index.push_back(board.tx_seen[last] - tx_base[ends]);
+      note($sformatf(
+           "end %0d at edge %0d: model at word %0d, block ends %0d to %0d clocks after, %0d pairs in the decoder",
+           ends, end_edge, position, gearbox - end_edge,
+           gearbox + model_next - model_last - 1 - end_edge, in_decoder));
+      ends++;
+      check_counters();
+      require_counter(CNT_ALIGN_LOSS, ends, "CNT_ALIGN_LOSS");
+
+      // Words met at the block's end so far, and the next fault
+      block_hits = '{default: 0};
+      if (lowest <= highest) begin
+        foreach (end_edges[i]) begin
+          position = words_in_hand(last_index[i], end_edges[i] + lowest - last_gearbox[i]);
+          if (position >= 0) block_hits[position]++;
+        end
+      end
+      more = ends <= pair_spacing() ||
+          (ends < pair_spacing() + 5 && words_missed(hits) + words_missed(block_hits) > 0);
+      marker += slip ? 4 : 5;
+      if (more) end_fault(lane, marker, slip, ends % 2 == 1 ? 1 : -1, s.tolerance);
+
+      // Realignment
+      waited = 0;
+      while (model_get("alignments") < ends + 1) begin
+        @(cycle_done);
+        if (++waited > 5 * period_words()) break;
+      end
+      require(model_get("alignments") == ends + 1, $sformatf("end %0d: no alignment after it",
+                                                             ends - 1));
+      tx_base.push_back(model_get("tx_base"));
+      if (!more) break;
+    end
+    wait_pairs(board.pairs + 10, 2000);
+    require(board.alignments.size() > 0 && board.alignments[$] == ends + 1,
+            "no pair presented after the last end");
+    require(lowest <= highest, $sformatf(
+            "no one latency fits every end, from %0d to %0d clocks", lowest, highest));
+    note($sformatf("%0d ends, each %0d to %0d clocks after its lane event", ends, lowest, highest));
+    require_positions(hits, "the model's end");
+    require_positions(block_hits, "the block's end");
+    final_checks();
+    require(model_get("align_losses") == ends && model_get("alignments") == ends + 1, $sformatf(
+            "model has %0d alignment losses and %0d alignments", model_get("align_losses"),
+            model_get("alignments")));
+    require_counter(CNT_ALIGN_LOSS, ends, "CNT_ALIGN_LOSS");
+    require_counter(CNT_LOCK_LOSS + addr_t'(4 * lane), ends, "CNT_LOCK_LOSS of the lane");
+    require_counter(CNT_MISMATCH + addr_t'(4 * lane), slip ? ends : 2 * ends,
+                    "CNT_MISMATCH of the lane");
+    require_counter(CNT_SKEW_ERR, model_get("skew_errors"), "CNT_SKEW_ERR");
+    pass(4 * ends);
+  endtask
+
+  // ==========================================================================
   // Skew
   // ==========================================================================
   function int pick_period(int seed_index);
@@ -1323,6 +1527,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       "fec_rst_n":             test_rst_n();
       "fec_dp_reset":          test_dp_reset();
       "fec_restart":           test_restart();
+      "fec_align_loss_words":  test_align_loss_words();
       "fec_skew_random":       test_skew_random();
       "fec_skew_max":          skew_limit(SKEW_WORDS, 1);
       "fec_skew_over":         skew_limit(SKEW_WORDS + 1, 0);

@@ -96,7 +96,8 @@ FEC_TESTS_EIGHT := fec_random_errors fec_many_errors fec_burst fec_mode_switch \
 # Two seeds each at four lanes
 FEC_TESTS_TWO := fec_smoke fec_syndrome_degree fec_gaps_dense fec_gaps_long \
                  fec_late_leader fec_stale_tags fec_skew_near_marker fec_fifo_bound \
-                 fec_fifo_overflow fec_attempt_restart fec_attempt_unlock fec_lock_latency
+                 fec_fifo_overflow fec_attempt_restart fec_attempt_unlock fec_lock_latency \
+                 fec_align_loss_words
 
 FEC_TESTS_4 := $(foreach test,$(FEC_TESTS_EIGHT),$(foreach seed,$(FEC_SEEDS),$(test):$(seed))) \
                $(foreach test,$(FEC_TESTS_TWO),$(test):1 $(test):2)
@@ -107,7 +108,7 @@ FEC_TESTS_2 := $(foreach seed,$(FEC_SEEDS),fec_skew_random:$(seed)) \
                $(foreach test,fec_smoke fec_skew_max fec_skew_over fec_restart \
                  fec_random_errors fec_latency fec_registers fec_late_leader fec_stale_tags \
                  fec_skew_near_marker fec_attempt_restart fec_attempt_unlock \
-                 fec_lock_latency,$(test):1)
+                 fec_lock_latency fec_align_loss_words,$(test):1)
 
 FEC_TESTS_2s := fec_saturation:1 fec_saturation:2
 
