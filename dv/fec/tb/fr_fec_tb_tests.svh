@@ -553,13 +553,6 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     end
   endfunction
 
-  function int words_missed(int hits[PAIR_WORDS]);
-    int missed;
-    missed = 0;
-    foreach (hits[w]) if (hits[w] == 0) missed++;
-    return missed;
-  endfunction
-
   // One lane leads the others by more than the tag limit and ends every
   // alignment, by a bit slip on odd seeds and by LOSS bad markers on even
   // ones. It stalls for a clock after each end, so that the next end falls
@@ -571,9 +564,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
   // the gearbox DECODE_LATENCY clocks before its last word, and the first
   // pair dropped would have left the model's pair spacing later. The end
   // lies between the two, within a clock of the tag limit after the lane
-  // event, and one latency must fit every end. Ends go on past a pair's
-  // worth of clocks until both the model's and the block's have met every
-  // word, because the marker offsets move the ends by a clock either way.
+  // event, and one latency must fit every end.
   task test_align_loss_words();
     fr_fec_tb_settings_t s;
     int words       [LANES];
@@ -589,16 +580,29 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     int marker;
     int lowest;
     int highest;
+    int bits;
     bit slip;
+
+    // A marker period of whole lane words keeps every marker at one offset,
+    // so that each stall moves the next end by exactly one clock. The other
+    // lanes keep their bit offsets well away from the leading lane's, so
+    // that its two-bit slips never move its marker checks against them.
+    settings.am_period = AM_PERIOD_MIN;
+    while (settings.am_period * LANE_PAIR_BITS % LANE_BITS != 0) settings.am_period++;
     s         = settings;
     s.confirm = 1;
     s.loss    = 2;
     slip      = seed % 2 == 1;
-    lead      = TAG_LIMIT + 8 + pair_spacing() + 5;
+    ends      = pair_spacing() + 1;
+    lead      = TAG_LIMIT + 8 + ends;
     lane      = rng.range(0, LANES - 1);
+    bits      = rng.range(0, 7) * 32 + rng.range(4, 27);
     for (int p = 0; p < LANES; p++) words[p] = p == lane ? 0 : lead + rng.range(0, 16);
     place_lanes(words, 1'b0);
-    set_skew(lane, 0, rng.range(0, 7) * 32 + rng.range(4, 27));
+    for (int p = 0; p < LANES; p++) begin
+      if (p == lane) set_skew(p, 0, bits);
+      else set_skew(p, words[p], (bits + rng.range(64, 192)) % LANE_BITS);
+    end
     marker = slip ? 3 : 4;
     end_fault(lane, marker, slip, -1, s.tolerance);
     start(s);
@@ -607,30 +611,26 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     lowest  = -(1 << 20);
     highest = 1 << 20;
 
-    ends = 0;
-    while (failures == 0) begin
-      int  end_edge;
-      int  newest;
-      int  position;
-      int  last;
-      int  gearbox;
-      int  model_last;
-      int  model_next;
-      int  in_decoder;
-      int  waited;
-      bit  more;
+    for (int i = 0; i < ends && failures == 0; i++) begin
+      int end_edge;
+      int newest;
+      int position;
+      int last;
+      int gearbox;
+      int model_last;
+      int model_next;
+      int in_decoder;
+      int waited;
 
       // End in the model, and the word of the pair in its gearbox
-      require(model_get("align_losses") == ends, $sformatf(
-              "end %0d came before it was awaited", ends));
+      require(model_get("align_losses") == i, $sformatf("end %0d came before it was awaited", i));
       waited = 0;
-      while (model_get("align_losses") == ends) begin
+      while (model_get("align_losses") == i) begin
         @(cycle_done);
         if (++waited > 6 * period_words()) break;
       end
-      if (model_get("align_losses") != ends + 1) begin
-        fail($sformatf("end %0d: %0d alignment losses in the model", ends,
-                       model_get("align_losses")));
+      if (model_get("align_losses") != i + 1) begin
+        fail($sformatf("end %0d: %0d alignment losses in the model", i, model_get("align_losses")));
         break;
       end
       end_edge = edge_count;
@@ -639,7 +639,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       if (fec_model_pair_info(model, k, "edge") <= end_edge) newest = k;
       position = newest < 0 ? -1 : words_in_hand(fec_model_pair_info(model, newest, "index"),
                                                  end_edge - fec_model_pair_info(model, newest, "edge"));
-      require(position >= 0, $sformatf("end %0d: no pair in the model's gearbox", ends));
+      require(position >= 0, $sformatf("end %0d: no pair in the model's gearbox", i));
       if (position >= 0) hits[position]++;
       model_add("stall", lane, edge_count + 2 - model_get("start_edge"), 1);
 
@@ -648,70 +648,63 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
       last       = -1;
       in_decoder = 0;
       foreach (board.alignments[k]) begin
-        if (board.alignments[k] != ends + 1) continue;
+        if (board.alignments[k] != i + 1) continue;
         last = k;
         if (board.first_edges[k] + PAIR_WORDS - 1 > end_edge &&
             board.first_edges[k] + PAIR_WORDS - 1 - DECODE_LATENCY <= end_edge)
           in_decoder++;
       end
       if (last < 0 || board.latency.size() != board.first_edges.size()) begin
-        fail($sformatf("end %0d: the alignment presented no whole pair", ends));
+        fail($sformatf("end %0d: the alignment presented no whole pair", i));
         break;
       end
       gearbox    = board.first_edges[last] + PAIR_WORDS - 1 - DECODE_LATENCY;
       model_last = board.first_edges[last] + PAIR_WORDS - 1 - board.latency[last];
       model_next = model_last + (1 << 20);
       for (int k = fec_model_pairs(model) - 1; k >= 0; k--)
-      if (fec_model_pair_info(model, k, "alignment") == ends + 1)
+      if (fec_model_pair_info(model, k, "alignment") == i + 1)
         model_next = fec_model_pair_info(model, k, "edge");
-      require(in_decoder > 0, $sformatf("end %0d: no whole pair inside the decoder", ends));
+      require(in_decoder > 0, $sformatf("end %0d: no whole pair inside the decoder", i));
       require(gearbox - end_edge <= TAG_LIMIT + 1, $sformatf(
-              "end %0d: a pair kept that left the gearbox %0d clocks after the lane event", ends,
+              "end %0d: a pair kept that left the gearbox %0d clocks after the lane event", i,
               gearbox - end_edge));
       require(gearbox + model_next - model_last > end_edge, $sformatf(
-              "end %0d: a pair dropped that left the gearbox %0d clocks before the lane event",
-              ends, end_edge - gearbox - model_next + model_last));
+              "end %0d: a pair dropped that left the gearbox %0d clocks before the lane event", i,
+              end_edge - gearbox - model_next + model_last));
       if (gearbox - end_edge > lowest) lowest = gearbox - end_edge;
       if (gearbox + model_next - model_last - 1 - end_edge < highest)
         highest = gearbox + model_next - model_last - 1 - end_edge;
       end_edges.push_back(end_edge);
       last_gearbox.push_back(gearbox);
-      last_index.push_back(board.tx_seen[last] - tx_base[ends]);
+      last_index.push_back(board.tx_seen[last] - tx_base[i]);
       note($sformatf(
            "end %0d at edge %0d: model at word %0d, block ends %0d to %0d clocks after, %0d pairs in the decoder",
-           ends, end_edge, position, gearbox - end_edge,
+           i, end_edge, position, gearbox - end_edge,
            gearbox + model_next - model_last - 1 - end_edge, in_decoder));
-      ends++;
       check_counters();
-      require_counter(CNT_ALIGN_LOSS, ends, "CNT_ALIGN_LOSS");
-
-      // Words met at the block's end so far, and the next fault
-      block_hits = '{default: 0};
-      if (lowest <= highest) begin
-        foreach (end_edges[i]) begin
-          position = words_in_hand(last_index[i], end_edges[i] + lowest - last_gearbox[i]);
-          if (position >= 0) block_hits[position]++;
-        end
-      end
-      more = ends <= pair_spacing() ||
-          (ends < pair_spacing() + 5 && words_missed(hits) + words_missed(block_hits) > 0);
+      require_counter(CNT_ALIGN_LOSS, i + 1, "CNT_ALIGN_LOSS");
       marker += slip ? 4 : 5;
-      if (more) end_fault(lane, marker, slip, ends % 2 == 1 ? 1 : -1, s.tolerance);
+      if (i + 1 < ends) end_fault(lane, marker, slip, i % 2 == 0 ? 1 : -1, s.tolerance);
 
       // Realignment
       waited = 0;
-      while (model_get("alignments") < ends + 1) begin
+      while (model_get("alignments") < i + 2) begin
         @(cycle_done);
         if (++waited > 5 * period_words()) break;
       end
-      require(model_get("alignments") == ends + 1, $sformatf("end %0d: no alignment after it",
-                                                             ends - 1));
+      require(model_get("alignments") == i + 2, $sformatf("end %0d: no alignment after it", i));
       tx_base.push_back(model_get("tx_base"));
-      if (!more) break;
     end
     wait_pairs(board.pairs + 10, 2000);
     require(board.alignments.size() > 0 && board.alignments[$] == ends + 1,
             "no pair presented after the last end");
+    if (lowest <= highest) begin
+      foreach (end_edges[i]) begin
+        int position;
+        position = words_in_hand(last_index[i], end_edges[i] + lowest - last_gearbox[i]);
+        if (position >= 0) block_hits[position]++;
+      end
+    end
     require(lowest <= highest, $sformatf(
             "no one latency fits every end, from %0d to %0d clocks", lowest, highest));
     note($sformatf("%0d ends, each %0d to %0d clocks after its lane event", ends, lowest, highest));
