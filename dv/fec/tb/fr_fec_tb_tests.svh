@@ -578,21 +578,24 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
     int lane;
     int lead;
     int marker;
+    int spacing;
     int lowest;
     int highest;
     int bits;
     bit slip;
 
-    // A marker period of whole lane words keeps every marker at one offset,
-    // so that each stall moves the next end by exactly one clock. The other
-    // lanes keep their bit offsets well away from the leading lane's, so
-    // that its two-bit slips never move its marker checks against them.
+    // The markers from one end to the next span whole lane words, so that
+    // every end meets its marker at one bit offset and each stall moves the
+    // next end by exactly one clock. The other lanes keep their offsets well
+    // away from the leading lane's, so that its two-bit slips never move its
+    // marker checks against them.
+    slip    = seed % 2 == 1;
+    spacing = slip ? 4 : 5;
     settings.am_period = AM_PERIOD_MIN;
-    while (settings.am_period * LANE_PAIR_BITS % LANE_BITS != 0) settings.am_period++;
+    while (spacing * settings.am_period * LANE_PAIR_BITS % LANE_BITS != 0) settings.am_period++;
     s         = settings;
     s.confirm = 1;
     s.loss    = 2;
-    slip      = seed % 2 == 1;
     ends      = pair_spacing() + 1;
     lead      = TAG_LIMIT + 8 + ends;
     lane      = rng.range(0, LANES - 1);
@@ -683,7 +686,7 @@ class fr_fec_tb_tests extends fr_fec_tb_env;
            gearbox + model_next - model_last - 1 - end_edge, in_decoder));
       check_counters();
       require_counter(CNT_ALIGN_LOSS, i + 1, "CNT_ALIGN_LOSS");
-      marker += slip ? 4 : 5;
+      marker += spacing;
       if (i + 1 < ends) end_fault(lane, marker, slip, i % 2 == 0 ? 1 : -1, s.tolerance);
 
       // Realignment
