@@ -295,23 +295,41 @@ further word enters the decoder until alignment is found again. The lane FIFOs
 keep being written.
 
 A lane word written into a FIFO that holds ``FIFO_DEPTH`` words from its read
-pointer is an overflow. The read pointer is the address of the next word to be
-read from the FIFO, so the word held for the window is not counted. A word
-accepted at edge ``t`` is held from edge ``t`` and is checked against the read
-pointer as it stood before ``t``. With lanes ``S`` words apart at full rate the
-leading FIFO holds ``S + 1`` words from its read pointer, so
-``FIFO_DEPTH - S - 1`` valid gaps on the last lane overflow it. Only the outcomes
-of pairs that arrive while the block is aligned count toward the uncorrectable
-run, and the run restarts from 0 at every alignment. Pairs that drain after an
-end cannot reach a new alignment, because the first tag after a search command
-comes more than a marker period later.
+pointer is an overflow. A word accepted at edge ``t`` waits in the FIFO's input
+register and is written, and held, from edge ``t + 1``. From the edge after
+alignment is declared, the read side takes one word from every lane at each
+edge at which every FIFO holds the word at its read pointer. The read pointer
+starts at the tag's address and moves to the next word at every read, so after
+the first read it stands one word past the first word of the window of section
+5.2. That word has already been taken and is kept in a register, and neither it
+nor the words in the read pipeline are counted. The word accepted at edge ``t``
+is an overflow when the FIFO holds ``FIFO_DEPTH`` words from its read pointer
+after edge ``t``, that is, when ``FIFO_DEPTH`` of the words accepted before
+edge ``t`` lie at or after the read pointer as a read at edge ``t`` leaves it.
+The overflow is decided at edge ``t + 1``, the edge of its write, which is the
+overflow's clock in section 8.3. That write replaces the word at the read
+pointer as alignment ends, so no word that is still to be presented is lost.
 
-The end is decided at one edge from the inputs of that edge. From the next
-edge the gearbox sees the end of alignment and every lock sees the search
-command, and no aligned word is presented until the first word of the next
-alignment. Every aligned word presented before it belongs to the alignment
-that ended. A search command returns a lock to search from any state without
-counting a lock loss.
+With lanes ``S`` words apart at full rate, the leading FIFO holds ``S`` words
+more than the FIFO of the last lane. Once the reads have caught up with the
+last lane, each word is read at the second edge after the last lane accepts it,
+and the leading FIFO holds ``S + 1`` words from its read pointer after each
+edge. ``FIFO_DEPTH - S - 1`` valid gaps on the last lane alone therefore
+overflow it, and one fewer do not. Just after alignment is declared, the reads
+lag by the words that arrived between the marker and the last tag, and gaps on
+the last lane first take up that lag.
+
+Only the outcomes of pairs that arrive while the block is aligned count toward
+the uncorrectable run, and the run restarts from 0 at every alignment. Pairs
+that drain after an end cannot reach a new alignment, because the first tag
+after a search command comes more than a marker period later.
+
+The end is decided at one edge from the inputs of that edge, and an overflow
+from the word in the FIFO's input register. From the next edge the gearbox sees
+the end of alignment and every lock sees the search command, and no aligned
+word is presented until the first word of the next alignment. Every aligned
+word presented before it belongs to the alignment that ended. A search command
+returns a lock to search from any state without counting a lock loss.
 
 5.5 Protocol model results
 --------------------------
@@ -643,8 +661,8 @@ The behaviour in each case of the following table follows from sections 5 to
        uncorrectable, and alignment ends by the uncorrectable run unless
        ``ALIGN.UNCORRECTABLE_RUN`` is 0
    * - Valid gaps on a lane
-     - Absorbed by the FIFOs while no FIFO holds ``FIFO_DEPTH`` words from its
-       read pointer
+     - Absorbed by the FIFOs while no word is written into a FIFO that holds
+       ``FIFO_DEPTH`` words from its read pointer (section 5.4)
    * - Valid gaps on one lane until another lane's FIFO is full
      - A FIFO overflows, one alignment loss is counted and alignment ends
        (section 5.4)
