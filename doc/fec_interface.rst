@@ -308,7 +308,8 @@ after edge ``t``, that is, when ``FIFO_DEPTH`` of the words accepted before
 edge ``t`` lie at or after the read pointer as a read at edge ``t`` leaves it.
 The overflow is decided at edge ``t + 1``, the edge of its write, which is the
 overflow's clock in section 8.3. That write replaces the word at the read
-pointer as alignment ends, so no word that is still to be presented is lost.
+pointer at the edge at which alignment ends, so no aligned word is made from an
+overwritten word.
 
 With lanes ``S`` words apart at full rate, the leading FIFO holds ``S`` words
 more than the FIFO of the last lane. Once the reads have caught up with the
