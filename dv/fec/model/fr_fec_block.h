@@ -278,6 +278,7 @@ typedef struct {
   int read_offset[FEC_MAX_LANES];
   int read_logical[FEC_MAX_LANES];
   long reads;
+  long reads_before[2];
   long speculate_until;
   int speculate_group;
   uint64_t gather[FEC_MAX_LANES][FEC_PAIR_BITS / 64 + 8];

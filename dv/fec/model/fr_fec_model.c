@@ -408,6 +408,7 @@ static void succeed(fec_model_t *m) {
   m->tx_base = tx < 0 ? -1 : tx;
   m->reading = 1;
   m->reads = 0;
+  m->reads_before[0] = 0;
   m->gathered = 0;
   m->pair_index = 0;
   m->run_length = 0;
@@ -613,7 +614,7 @@ static void lane_accept(fec_model_t *m, int p, const uint64_t *bits, long stream
   }
 
   if (m->reading && m->align_state == ALIGN_ALIGNED) {
-    long held = w - (m->read_base[p] + m->reads);
+    long held = w - (m->read_base[p] + m->reads_before[1] + 1);
     if (held >= FEC_FIFO_DEPTH) {
       for (int q = 0; q < m->lanes; q++) m->lane[q].near_overflow = 0;
       end_alignment(m, 1, m->edge - 2 * LANE_GUARD, m->edge + LANE_GUARD, m->edge - LANE_GUARD,
@@ -653,7 +654,7 @@ static void overflow_guard(fec_model_t *m) {
       lane->near_overflow = 0;
       continue;
     }
-    held = lane->accepted - (m->read_base[p] + m->reads);
+    held = lane->accepted - (m->read_base[p] + m->reads_before[0] + 1);
     if (held < FEC_FIFO_DEPTH - m->read_slack) {
       lane->near_overflow = 0;
       undecidable(m, "a lane FIFO peaks inside the guard of overflow");
@@ -1040,6 +1041,13 @@ void block_edge(fec_model_t *m, int rst_n) {
 
   fold_counts(m);
   if (m->write_pending) apply_write(m);
+
+  /* The block takes a word from its FIFO two edges after the model reads the
+   * window that ends with it, and it keeps the word taken last for the next
+   * window, so its read pointer is one word past the model's of two edges
+   * before */
+  m->reads_before[1] = m->reads_before[0];
+  m->reads_before[0] = m->reads;
 
   lanes_active = !m->dp_reset && m->edge >= m->lane_release_edge;
   for (int p = 0; p < m->lanes; p++) {
