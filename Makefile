@@ -583,9 +583,10 @@ mutant-draw:
 	@dv/mutants/draw.sh $(MUTANT_SEED)
 
 # ----------------------------------------------------------------------------
-# Layout, equivalence and netlist tests at 16 symbols
+# Layout, equivalence and netlist tests
 # ----------------------------------------------------------------------------
-# These run outside CI. The layout takes PNR_CORES cores, JOBS by default.
+# These run outside CI, on the receiver at 16 symbols and the FEC decoder at
+# two lanes. The layout takes PNR_CORES cores, JOBS by default.
 PNR_SIZE       := 16
 PNR_CORES      ?= $(JOBS)
 PNR_CONFIG     := syn/config.mk
@@ -593,7 +594,9 @@ PNR_DIR        := $(BUILD)/pnr
 PNR_SYNTH_DIR  := $(BUILD)/synth/$(PNR_SIZE)
 PNR_NETLIST    := $(PNR_SYNTH_DIR)/$(TOP).v
 PNR_STAGES     := $(PNR_SYNTH_DIR)/stages
-PNR_VARIANT    := asap7/$(TOP)_$(PNR_SIZE)/base
+PNR_NICKNAME   := $(TOP)_$(PNR_SIZE)
+PNR_MACROS     := syn/macros.tcl
+PNR_VARIANT    := asap7/$(PNR_NICKNAME)/base
 PNR_REPORTS    := $(PNR_DIR)/reports/$(PNR_VARIANT)
 PNR_LOGS       := $(PNR_DIR)/logs/$(PNR_VARIANT)
 ROUTED_NETLIST := $(PNR_DIR)/results/$(PNR_VARIANT)/6_final.v
@@ -610,26 +613,64 @@ GATE_LIST     := dv/netlist/netlist_$(PNR_SIZE).f
 GATE_DIR      := $(BUILD)/netlist
 GATE_TESTS    := tb_lock_minus:1
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv pnr-netlist
+# The FEC decoder's build, laid out whole from the same config and
+# constraints. The rules of its equivalence checks and netlist tests add their
+# targets to FEC_PNR_AFTER.
+FEC_PNR_SIZE       := 2
+FEC_PNR_TOP        := fr_fec_top
+FEC_PNR_DIR        := $(BUILD)/fec/pnr
+FEC_PNR_SYNTH_DIR  := $(BUILD)/fec/synth/$(FEC_PNR_SIZE)
+FEC_PNR_NETLIST    := $(FEC_PNR_SYNTH_DIR)/$(FEC_PNR_TOP).v
+FEC_PNR_STAGES     := $(FEC_PNR_SYNTH_DIR)/stages
+FEC_PNR_NICKNAME   := $(FEC_PNR_TOP)_$(FEC_PNR_SIZE)
+FEC_PNR_MACROS     := syn/fec_macros.tcl
+FEC_PNR_VARIANT    := asap7/$(FEC_PNR_NICKNAME)/base
+FEC_PNR_REPORTS    := $(FEC_PNR_DIR)/reports/$(FEC_PNR_VARIANT)
+FEC_PNR_LOGS       := $(FEC_PNR_DIR)/logs/$(FEC_PNR_VARIANT)
+FEC_ROUTED_NETLIST := $(FEC_PNR_DIR)/results/$(FEC_PNR_VARIANT)/6_final.v
+FEC_PNR_AFTER      :=
 
-pnr: pnr-layout pnr-equiv pnr-netlist
+-include dv/fec/netlist/netlist.mk
+
+# $(call PNR_BLOCK,TOP,NICKNAME,NETLIST,MACROS,WORK_DIR)
+# One layout from the shared config, its log in WORK_DIR/flow.log
+PNR_BLOCK = rm -rf $(5); mkdir -p $(5); \
+	echo "layout of $(2) on $(PNR_CORES) cores"; \
+	if ! $(call PNR,$(PNR_CONFIG),$(5),$(PNR_CORES)) \
+	    FR_DESIGN=$(1) FR_NICKNAME=$(2) FR_NETLIST=$(abspath $(3)) \
+	    FR_MACROS=$(abspath $(4)) > $(5)/flow.log 2>&1; then \
+	  tail -30 $(5)/flow.log; \
+	  exit 1; \
+	fi
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv pnr-netlist
+.PHONY: fec-pnr fec-pnr-synth fec-pnr-layout fec-pnr-check
+
+pnr: pnr-layout pnr-equiv pnr-netlist fec-pnr
 
 # Synthesis with the inner stages that guide the equivalence check
 pnr-synth:
 	@FR_SYNTH_STAGES=1 $(MAKE) --no-print-directory synth SYNTH_SIZE=$(PNR_SIZE)
 
 pnr-layout: pnr-synth
-	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
-	@echo "layout of the $(PNR_SIZE)-symbol build on $(PNR_CORES) cores"
-	@if ! $(call PNR,$(PNR_CONFIG),$(PNR_DIR),$(PNR_CORES)) \
-	    FR_NETLIST=$(abspath $(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1; then \
-	  tail -30 $(PNR_DIR)/flow.log; \
-	  exit 1; \
-	fi
+	@$(call PNR_BLOCK,$(TOP),$(PNR_NICKNAME),$(PNR_NETLIST),$(PNR_MACROS),$(PNR_DIR))
 	@$(MAKE) --no-print-directory pnr-check
 
 pnr-check:
 	@python3 syn/check_layout.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# The FEC decoder at two lanes
+fec-pnr: fec-pnr-layout $(FEC_PNR_AFTER)
+
+fec-pnr-synth:
+	@FR_SYNTH_STAGES=1 $(MAKE) --no-print-directory fec-synth FEC_SYNTH_SIZE=$(FEC_PNR_SIZE)
+
+fec-pnr-layout: fec-pnr-synth
+	@$(call PNR_BLOCK,$(FEC_PNR_TOP),$(FEC_PNR_NICKNAME),$(FEC_PNR_NETLIST),$(FEC_PNR_MACROS),$(FEC_PNR_DIR))
+	@$(MAKE) --no-print-directory fec-pnr-check
+
+fec-pnr-check:
+	@python3 syn/check_layout.py $(FEC_PNR_REPORTS) $(FEC_PNR_LOGS)
 
 # The synthesized and the routed netlist, each against the RTL
 pnr-equiv: pnr-layout

@@ -1,18 +1,21 @@
 # ============================================================================
 # config.mk
-# Layout settings of the 16-symbol build on ASAP7
+# Layout settings of the receiver and the FEC decoder on ASAP7
 # ============================================================================
 
 FR_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-FR_ROOT     := $(abspath $(FR_SYN_DIR)/..)
-FR_NETLIST  ?= $(FR_ROOT)/build/synth/16/fr_top.v
+
+# The make target names the block: its top module, nickname, synthesized
+# netlist and macro placement script.
+FR_REQUIRED := FR_DESIGN FR_NICKNAME FR_NETLIST FR_MACROS
+$(foreach name,$(FR_REQUIRED),$(if $($(name)),,$(error $(name) is not set)))
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
 export PLATFORM            = asap7
-export DESIGN_NAME         = fr_top
-export DESIGN_NICKNAME     = fr_top_16
+export DESIGN_NAME         = $(FR_DESIGN)
+export DESIGN_NICKNAME     = $(FR_NICKNAME)
 
 # The netlist of synthesis stands in for the flow's own synthesis step, and
 # the layout reads the same constraints.
@@ -25,8 +28,9 @@ export SDC_FILE            = $(FR_SYN_DIR)/fr_top.sdc
 export FR_RESET_TREE       = 1
 
 # ----------------------------------------------------------------------------
-# Histogram register files
+# Register file macros
 # ----------------------------------------------------------------------------
+# Both blocks take their RAMs over 4,096 bits from the same register file.
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
@@ -50,7 +54,7 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
-export MACRO_PLACEMENT_TCL = $(FR_SYN_DIR)/macros.tcl
+export MACRO_PLACEMENT_TCL = $(abspath $(FR_MACROS))
 
 # ----------------------------------------------------------------------------
 # Reports
