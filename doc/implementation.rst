@@ -22,7 +22,7 @@ and the detector delay is reported with the top-level glue. The worst slack
 of a unit is taken over the register endpoints that it holds, timed with ideal
 clocks and with wires estimated from fan-out. The synthesis tool also gives a
 worst slack from its own layout estimate, which includes the clock tree and
-port buffers. The 16-symbol build is laid out by ``make pnr`` (section 4).
+port buffers. The 16-symbol build is laid out by ``make pnr`` (section 3).
 
 2 Results
 =========
@@ -129,14 +129,23 @@ this size against eight at 128 symbols.
 3 Layout
 ========
 
-``make pnr`` takes the 16-symbol build whole through synthesis and then
-through the OpenROAD flow scripts on ASAP7, from ``syn/config.mk`` and the
-same constraints as ``make synth``, at the WC and BC corners. The four
-histogram register files are placed in one column at the left edge of the
-core with their pins towards it (``syn/macros.tcl``), because the flow's own
-macro placement left a channel that the router could not clear. The reset
-nets are timed from placement on. A script (``syn/check_layout.py``) reads
-the flow's reports and fails on any miss or on a report it cannot read.
+``make pnr`` takes two builds whole through synthesis and then through the
+OpenROAD flow scripts on ASAP7, at the WC and BC corners: the receiver at 16
+symbols (``make pnr-layout``) and the FEC decoder at two lanes (``make
+fec-pnr-layout``). Both read ``syn/config.mk`` and the constraints of ``make
+synth``. The make target gives the config the top module, the nickname, the
+synthesized netlist and the macro placement script (``FR_DESIGN``,
+``FR_NICKNAME``, ``FR_NETLIST`` and ``FR_MACROS``), and every other setting is
+shared. The reset nets are timed from placement on. A script
+(``syn/check_layout.py``) reads the flow's reports and fails on any miss or on
+a report or section that it cannot read.
+
+3.1 Receiver
+------------
+
+The four histogram register files are placed in one column at the left edge
+of the core with their pins towards it (``syn/macros.tcl``), because the
+flow's own macro placement left a channel that the router could not clear.
 
 The table below gives the figures that the check printed for this release.
 
@@ -165,6 +174,53 @@ the RTL from reset (``make pnr``, 10 min in all on eight cores). The
 synthesized netlist also passes a locked slicer-mode run against the model in
 the simulator, and from unknown state it leaves reset with every control
 output and every readable register known.
+
+3.2 FEC decoder
+---------------
+
+The four-lane build holds 583,231 cells, so the two-lane build
+(``rtl/fr_fec_top_2.f``) is laid out instead. ``make fec-pnr-synth`` runs
+``make fec-synth FEC_SYNTH_SIZE=2`` with the inner stages kept for the
+equivalence check. The build holds 19 register file macros: four for the
+deskew FIFO of each lane and eleven for the data delay of the correction
+unit. ``syn/fec_macros.tcl`` places the FIFOs in a row along the bottom edge of
+the core and the data delay in a row along the top edge, each macro mirrored
+so that its pins face a channel of cell rows on its right. The positions
+follow from the core area, on a grid of 0.432 um by 2.16 um.
+
+The first run placed the macros unmirrored, with their pins towards the
+channel on their left. The pins then lie on vertical M5 tracks, and the router
+stopped with 5,081 violations and unrouted nets. Of the 4,942 violations in
+its report, all but 36 lay on the pin edges of the macros, nearly all of them
+spacing faults and shorts on M4. The mirrored placement routes clean. Timing met in both runs (620 ps of setup
+slack after global routing in the second).
+
+The table below gives the figures that the check printed for this release.
+
+.. list-table:: Layout of the two-lane FEC decoder
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, without taps and fillers
+     - 343,340, of which 19 are macros
+   * - Cell area and core area
+     - 50,651 um2 and 95,624 um2 (53.0 percent)
+   * - Signal nets and unrouted nets
+     - 346,240 and 0
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC and BC
+     - 600.7 ps and 1,069.0 ps
+   * - Worst hold slack, WC and BC
+     - 38.1 ps and 14.4 ps
+   * - Flow run time
+     - 18.4 min on six cores of a shared machine
+
+The worst setup path at WC ends in the syndrome unit's word sum, and the worst
+hold path at BC at a write data pin of a deskew FIFO macro. The equivalence
+check and the simulation of the FEC decoder's netlists are not part of these
+figures.
 
 4 Timing fixes
 ==============
@@ -290,3 +346,9 @@ cells (kept apart from synthesis by an attribute) to cut their fan-out, takes
 its first iteration with the load and its last in the result, and iterates
 while idle so that no hold select sits in the loop. The syndrome unit loads
 its word sum every clock.
+
+At two lanes (``make fec-synth FEC_SYNTH_SIZE=2``, the synthesis step of the
+layout) the build holds 309,088 cells, of which 29,731 are registers and 19 are
+macros, with a worst register-endpoint slack of 232 ps in the Chien unit. The
+layout estimate of synthesis gave -11 ps there, and the layout meets timing
+with 600.7 ps to spare (section 3.2).
