@@ -100,3 +100,10 @@ tool-versions:
 	@for program in $(TOOL_PROGRAMS); do \
 	  $$program --version 2>&1 | head -1; \
 	done
+
+# ----------------------------------------------------------------------------
+# Equivalence check of the FEC decoder
+# ----------------------------------------------------------------------------
+# $(call EQUIV_FEC,WORK_DIR,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES)
+# As EQUIV, for fr_fec_top. Only exit 0 is a proof.
+EQUIV_FEC = tools/equiv_fec.sh $(1) $(2) $(3) $(4) $(JOBS) $(EQUIV_WALL) $(5)
