@@ -57,9 +57,10 @@ fi
 # ----------------------------------------------------------------------------
 # Job
 # ----------------------------------------------------------------------------
-# The control rule is off, as in the receiver's job, whose datapath reset
-# synchronizer the decoder shares. Pulses on clocks and clears then go
-# unchecked.
+# The control rule stops on u_dp_reset.chain[1], the datapath reset
+# synchronizer, for which it finds no partner of its own in the reference, as
+# in the receiver, so the rule is turned off. Pulses on clocks and clears then
+# go unchecked.
 #
 # The five x of the reference are the defaults of priority selects whose
 # output a later select overrides whenever no select input is high, so an x
