@@ -9,6 +9,9 @@ FEC_BUILD   := $(BUILD)/fec
 FEC_LIST     = rtl/fr_fec_top_$(1).f
 FEC_WAIVE   := rtl/fr_fec_lint.vlt
 
+# The makefile that was read first, which the inner make calls read again
+FEC_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+
 .PHONY: fec-lint fec-elab fec-test fec-coverage fec-formal fec-mutants fec-model
 
 # ----------------------------------------------------------------------------
@@ -52,8 +55,8 @@ fec-elab-%:
 # Verification steps
 # ----------------------------------------------------------------------------
 # Each verification folder defines its steps as targets of their own and adds
-# their names to these lists. A step with nothing in its list fails.
-FEC_TEST_STEPS     :=
+# their names to these lists. A step with nothing in its list fails. The test
+# steps are listed under Test graph below.
 FEC_COVERAGE_STEPS :=
 FEC_FORMAL_STEPS   :=
 FEC_MUTANT_STEPS   :=
@@ -122,7 +125,6 @@ FEC_COVER_RUN     = +verilator+coverage+file+$(FEC_COVER_DATA)/$(subst :,_,$(sub
 -include dv/fec/mutants/mutants.mk
 -include dv/fec/murphi/murphi.mk
 
-FEC_TEST_STEPS   += fec-test-lock fec-test-gearbox fec-unit-deskew fec-test-system
 FEC_FORMAL_STEPS += fec-formal-gearbox
 
 # $(call FEC_SEQUENCE,NAME,STEPS): runs the steps one after another, each
@@ -135,12 +137,6 @@ FEC_SEQUENCE = status=0; \
                if [ -z "$(strip $(2))" ]; then echo "error: no FEC $(1) to run" >&2; status=1; fi; \
                exit $$status
 
-# The data and results of an earlier run go first, so that the coverage
-# step reads this run alone
-fec-test:
-	@rm -rf $(FEC_COVER_DATA) $(FEC_STEP_DIR); mkdir -p $(FEC_COVER_DATA)
-	@$(call FEC_SEQUENCE,tests,$(FEC_TEST_STEPS))
-
 fec-coverage:
 	@$(call FEC_SEQUENCE,coverage,$(FEC_COVERAGE_STEPS))
 
@@ -152,3 +148,48 @@ fec-mutants:
 
 fec-model:
 	@$(call FEC_SEQUENCE,models,$(FEC_MODEL_STEPS))
+
+# ----------------------------------------------------------------------------
+# Test graph
+# ----------------------------------------------------------------------------
+# Every test step S of FEC_TEST_STEPS gives its own
+#   FEC_PREPARE_S  commands that drop its results of an earlier run
+#   FEC_BUILDS_S   its bench builds
+#   FEC_RUNS_S     its runs, each waiting for its own build
+#   S-summary      a target that fails unless every run of S passed
+# make S runs one step alone. make fec-test runs the builds and runs of every
+# step as jobs of one make -j graph, so that each bench's runs start as soon
+# as its own build is done and no step waits for another.
+FEC_TEST_STEPS := fec-test-top fec-test-unit fec-test-regs fec-test-smoke fec-test-lock \
+                  fec-test-gearbox fec-unit-deskew fec-test-system
+
+FEC_MAKE = $(MAKE) --no-print-directory -f $(FEC_MAKEFILE)
+
+# $(call FEC_GRAPH,TARGETS,SUMMARIES): makes the targets with at most JOBS
+# jobs, then every summary, and fails when any of them fails
+FEC_GRAPH = $(FEC_MAKE) -k -j $(JOBS) $(1); \
+            status=$$?; \
+            $(FEC_MAKE) -k $(2) && exit $$status
+
+# The longest builds start first, and the longest runs as soon as a slot is
+# free, so that none of them is left to end alone
+FEC_TEST_BUILDS := $(foreach step,$(FEC_TEST_STEPS),$(FEC_BUILDS_$(step)))
+FEC_TEST_RUNS   := $(foreach step,$(FEC_TEST_STEPS),$(FEC_RUNS_$(step)))
+FEC_FIRST_RUNS  := $(FEC_SYSTEM_UNKNOWN_TARGETS) $(FEC_SYSTEM_SIM_TARGETS) $(FEC_LONG_RUNS)
+
+.PHONY: fec-test-graph $(FEC_TEST_STEPS)
+
+fec-test-graph: $(FEC_TEST_BUILDS) $(FEC_FIRST_RUNS) $(filter-out $(FEC_FIRST_RUNS),$(FEC_TEST_RUNS))
+
+# The system step keeps a recipe of its own, so that it also runs from
+# system.mk alone
+$(filter-out fec-test-system,$(FEC_TEST_STEPS)):
+	@$(FEC_PREPARE_$@)
+	@$(call FEC_GRAPH,$(FEC_BUILDS_$@) $(FEC_RUNS_$@),$@-summary)
+
+# The data and results of an earlier run go first, so that the coverage
+# step reads this run alone
+fec-test:
+	@rm -rf $(FEC_COVER_DATA) $(FEC_STEP_DIR); mkdir -p $(FEC_COVER_DATA)
+	@$(foreach step,$(FEC_TEST_STEPS),$(FEC_PREPARE_$(step));) true
+	@$(call FEC_GRAPH,fec-test-graph,$(addsuffix -summary,$(FEC_TEST_STEPS)))

@@ -188,41 +188,52 @@ $(FEC_SYSTEM_BUILD)/built: $(FEC_SYSTEM_LIB) $(FEC_SYSTEM_FILES) $(FEC_SYSTEM_SV
 # builds the bench in Verilator, which took 13 minutes on two shared cores,
 # and runs every test there. fec-test-system-unknown runs the simulator from
 # an unknown start alone, and fec-test-system runs it with the others.
-.PHONY: fec-test-system fec-test-system-verilator fec-test-system-unknown fec-system-summary \
+.PHONY: fec-test-system fec-test-system-verilator fec-test-system-unknown \
+        fec-test-system-summary fec-test-system-verilator-summary fec-test-system-unknown-summary \
         $(FEC_SYSTEM_SIM_TARGETS) $(FEC_SYSTEM_VERILATOR_TARGETS) $(FEC_SYSTEM_UNKNOWN_TARGETS)
 
-# $(call FEC_SYSTEM_STEP,NAME,TARGETS,LABELS)
-FEC_SYSTEM_STEP = mkdir -p $(FEC_SYSTEM_BUILD); : > $(FEC_SYSTEM_RESULTS); \
+# What the FEC test graph takes from this file, which runs it alone too
+FEC_PREPARE_fec-test-system = mkdir -p $(FEC_SYSTEM_BUILD); : > $(FEC_SYSTEM_RESULTS)
+FEC_BUILDS_fec-test-system :=
+FEC_RUNS_fec-test-system   := $(FEC_SYSTEM_UNKNOWN_TARGETS) $(FEC_SYSTEM_SIM_TARGETS)
+
+# $(call FEC_SYSTEM_STEP,NAME,TARGETS): a step alone
+FEC_SYSTEM_STEP = $(FEC_PREPARE_fec-test-system); \
                   $(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) -k -j $(FEC_SYSTEM_JOBS) \
                     $(2); \
                   status=$$?; \
-                  $(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) fec-system-summary \
-                    FEC_SYSTEM_STEP_NAME=$(1) FEC_SYSTEM_STEP_LABELS="$(3)" && exit $$status
+                  $(MAKE) --no-print-directory -f $(FEC_SYSTEM_MAKEFILE) $(1)-summary && exit $$status
 
 fec-test-system:
-	@$(call FEC_SYSTEM_STEP,fec-test-system,$(FEC_SYSTEM_UNKNOWN_TARGETS) $(FEC_SYSTEM_SIM_TARGETS),$\
-	  $(FEC_SYSTEM_UNKNOWN_LABELS) $(FEC_SYSTEM_SIM_LABELS))
+	@$(call FEC_SYSTEM_STEP,fec-test-system,$(FEC_RUNS_fec-test-system))
 
 fec-test-system-unknown:
-	@$(call FEC_SYSTEM_STEP,fec-test-system-unknown,$(FEC_SYSTEM_UNKNOWN_TARGETS),$\
-	  $(FEC_SYSTEM_UNKNOWN_LABELS))
+	@$(call FEC_SYSTEM_STEP,fec-test-system-unknown,$(FEC_SYSTEM_UNKNOWN_TARGETS))
 
 fec-test-system-verilator:
 	@rm -f $(FEC_SYSTEM_BUILD)/built
-	@$(call FEC_SYSTEM_STEP,fec-test-system-verilator,$(FEC_SYSTEM_VERILATOR_TARGETS),$\
-	  $(FEC_SYSTEM_VERILATOR_LABELS))
+	@$(call FEC_SYSTEM_STEP,fec-test-system-verilator,$(FEC_SYSTEM_VERILATOR_TARGETS))
 
-# A run that left no result fails, and so does a step in which none ran
-fec-system-summary:
-	@passed=0; failed=0; blocking=0; \
-	for label in $(FEC_SYSTEM_STEP_LABELS); do \
-	  if ! grep -q "^$$label " $(FEC_SYSTEM_RESULTS); then \
-	    echo "FAILED: $$label (no result)"; blocking=$$((blocking + 1)); \
-	  fi; \
-	done; \
-	while read label result seconds; do \
-	  if [ $$result = pass ]; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); blocking=$$((blocking + 1)); echo "FAILED: $$label"; fi; \
-	done < $(FEC_SYSTEM_RESULTS); \
-	echo "$(FEC_SYSTEM_STEP_NAME): $$passed passed, $$failed failed"; \
-	[ $$passed -gt 0 ] && [ $$blocking -eq 0 ]
+# $(call FEC_SYSTEM_SUMMARY,NAME,LABELS): a run that left no result fails,
+# and so does a step in which none ran
+FEC_SYSTEM_SUMMARY = passed=0; failed=0; blocking=0; \
+                     for label in $(2); do \
+                       if ! grep -q "^$$label " $(FEC_SYSTEM_RESULTS); then \
+                         echo "FAILED: $$label (no result)"; blocking=$$((blocking + 1)); \
+                       fi; \
+                     done; \
+                     while read label result seconds; do \
+                       if [ $$result = pass ]; then passed=$$((passed + 1)); \
+                       else failed=$$((failed + 1)); blocking=$$((blocking + 1)); echo "FAILED: $$label"; fi; \
+                     done < $(FEC_SYSTEM_RESULTS); \
+                     echo "$(1): $$passed passed, $$failed failed"; \
+                     [ $$passed -gt 0 ] && [ $$blocking -eq 0 ]
+
+fec-test-system-summary:
+	@$(call FEC_SYSTEM_SUMMARY,fec-test-system,$(FEC_SYSTEM_UNKNOWN_LABELS) $(FEC_SYSTEM_SIM_LABELS))
+
+fec-test-system-unknown-summary:
+	@$(call FEC_SYSTEM_SUMMARY,fec-test-system-unknown,$(FEC_SYSTEM_UNKNOWN_LABELS))
+
+fec-test-system-verilator-summary:
+	@$(call FEC_SYSTEM_SUMMARY,fec-test-system-verilator,$(FEC_SYSTEM_VERILATOR_LABELS))

@@ -3,8 +3,6 @@
 # FEC top-level testbench builds, runs and the fec-test-top step
 # ============================================================================
 
-FEC_MAKEFILE := $(firstword $(MAKEFILE_LIST))
-
 # ----------------------------------------------------------------------------
 # Sources and folders
 # ----------------------------------------------------------------------------
@@ -178,24 +176,18 @@ $(FEC_TEST_DIR)/tb%.built: $(FEC_MODEL_LIB) $(FEC_TB_SRC)
 # ----------------------------------------------------------------------------
 # Step
 # ----------------------------------------------------------------------------
-FEC_TEST_STEPS += fec-test-top
-
-.PHONY: fec-test-top fec-test-top-runs fec-test-top-build fec-test-top-summary $(FEC_RUN_TARGETS)
-
-# Both builds first, then every run, at most FEC_JOBS at a time
-fec-test-top:
-	@rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR) $(FEC_COVER_DATA); : > $(FEC_RESULTS)
-	@$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) -k -j $(FEC_JOBS) fec-test-top-runs; \
-	status=$$?; \
-	$(MAKE) --no-print-directory -f $(FEC_MAKEFILE) fec-test-top-summary && exit $$status
-
-fec-test-top-build: $(foreach size,$(FEC_TB_SIZES),$(call FEC_STAMP,$(size)))
+.PHONY: fec-test-top-build fec-test-top-summary $(FEC_RUN_TARGETS)
 
 # The longest tests start first, so that no long run is left to end alone
 FEC_LONG_TESTS := fec_gaps_long fec_rst_n fec_dp_reset fec_restart
 FEC_LONG_RUNS  := $(foreach test,$(FEC_LONG_TESTS),$(filter fec-run/tb4/$(test).%,$(FEC_RUN_TARGETS)))
 
-fec-test-top-runs: fec-test-top-build $(FEC_LONG_RUNS) $(filter-out $(FEC_LONG_RUNS),$(FEC_RUN_TARGETS))
+FEC_PREPARE_fec-test-top = rm -rf $(FEC_TEST_DIR); mkdir -p $(FEC_TEST_DIR) $(FEC_COVER_DATA); \
+                           : > $(FEC_RESULTS)
+FEC_BUILDS_fec-test-top := $(foreach size,$(FEC_TB_SIZES),$(call FEC_STAMP,$(size)))
+FEC_RUNS_fec-test-top   := $(FEC_LONG_RUNS) $(filter-out $(FEC_LONG_RUNS),$(FEC_RUN_TARGETS))
+
+fec-test-top-build: $(FEC_BUILDS_fec-test-top)
 
 # A known failure matches its whole label. A run that left no result fails,
 # and so does a step in which nothing ran.

@@ -131,21 +131,13 @@ $(eval $(call FEC_UNIT_RULE,fec_unit/sim/$(FEC_UNIT_SIM_RUN),,\
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-FEC_TEST_STEPS += fec-test-unit
+.PHONY: fec-test-unit-summary $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
 
-.PHONY: fec-test-unit fec-test-unit-runs fec-test-unit-summary \
-        $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
-
-fec-test-unit:
-	@rm -rf $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA)/fec_unit_*.dat
-	@mkdir -p $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA); : > $(FEC_UNIT_RESULTS)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(FEC_UNIT_JOBS) \
-	  fec-test-unit-runs; \
-	status=$$?; \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) fec-test-unit-summary && exit $$status
-
-fec-test-unit-runs: $(foreach size,$(FEC_UNIT_SIZES),$(call fec_unit_stamp,$(size))) \
-                    $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
+FEC_PREPARE_fec-test-unit = rm -rf $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA)/fec_unit_*.dat; \
+                            mkdir -p $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA); \
+                            : > $(FEC_UNIT_RESULTS)
+FEC_BUILDS_fec-test-unit := $(foreach size,$(FEC_UNIT_SIZES),$(call fec_unit_stamp,$(size)))
+FEC_RUNS_fec-test-unit   := $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
 
 # A run that left no result fails, and so does an empty list
 fec-test-unit-summary:

@@ -17,9 +17,7 @@ FEC_SMOKE_TESTS     := $(foreach size,$(FEC_SMOKE_SIZES),\
                          $(foreach seed,$(FEC_SMOKE_SEEDS),fec-smoke-$(size)-$(seed)) \
                          $(foreach seed,$(FEC_SMOKE_SIM_SEEDS),fec-smoke-sim-$(size)-$(seed)))
 
-FEC_TEST_STEPS += fec-test-smoke
-
-.PHONY: fec-test-smoke fec-smoke-summary $(FEC_SMOKE_TESTS)
+.PHONY: fec-test-smoke-summary $(FEC_SMOKE_TESTS)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -43,8 +41,7 @@ $(foreach size,$(FEC_SMOKE_SIZES),$(eval $(call FEC_SMOKE_BUILD,$(size))))
 # Runs
 # ----------------------------------------------------------------------------
 # record LABEL LOG COMMAND..: a run passes when the command exits 0 and prints
-# the PASS line of the bench. The result goes to the results of this step,
-# and also to those of the FEC test step where that step runs it.
+# the PASS line of the bench
 FEC_SMOKE_RECORD = record() { \
                      label=$$1; log=$$2; shift 2; \
                      start=$$(date +%s); \
@@ -54,7 +51,6 @@ FEC_SMOKE_RECORD = record() { \
                        result=fail; \
                      fi; \
                      echo "$$label $$result" >> $(FEC_SMOKE_RESULTS); \
-                     [ ! -f "$(FEC_RESULTS)" ] || echo "$$label $$result" >> $(FEC_RESULTS); \
                      printf '  %-24s %-4s %5d s\n' $$label $$result $$(( $$(date +%s) - start )); \
                      [ $$result = pass ]; \
                    }
@@ -85,16 +81,12 @@ $(foreach size,$(FEC_SMOKE_SIZES),$(foreach seed,$(FEC_SMOKE_SIM_SEEDS),\
 # ----------------------------------------------------------------------------
 # Step
 # ----------------------------------------------------------------------------
-# A run that left no result counts as failed, and so does a step with no run.
-# The inner calls read the makefile that this one was read from.
-FEC_SMOKE_MAKE      = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+# A run that left no result counts as failed, and so does a step with no run
+FEC_PREPARE_fec-test-smoke = mkdir -p $(BUILD)/fec $(FEC_COVER_DATA); : > $(FEC_SMOKE_RESULTS)
+FEC_BUILDS_fec-test-smoke := $(foreach size,$(FEC_SMOKE_SIZES),$(call FEC_SMOKE_DIR,$(size))/Vtb_core_smoke)
+FEC_RUNS_fec-test-smoke   := $(FEC_SMOKE_TESTS)
 
-fec-test-smoke:
-	@mkdir -p $(BUILD)/fec; rm -f $(FEC_SMOKE_RESULTS); touch $(FEC_SMOKE_RESULTS)
-	@$(FEC_SMOKE_MAKE) -k -j $(JOBS) $(FEC_SMOKE_TESTS); \
-	$(FEC_SMOKE_MAKE) fec-smoke-summary
-
-fec-smoke-summary:
+fec-test-smoke-summary:
 	@passed=0; failed=0; \
 	for label in $(FEC_SMOKE_RUNS); do \
 	  if grep -qx "$$label pass" $(FEC_SMOKE_RESULTS); then \
@@ -104,5 +96,5 @@ fec-smoke-summary:
 	    echo "FAILED: $$label"; \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "fec smoke: $$passed passed, $$failed failed"; \
 	[ $$passed -gt 0 ] && [ $$failed -eq 0 ]

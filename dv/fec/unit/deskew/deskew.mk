@@ -10,13 +10,14 @@ DESKEW_SEEDS        ?= 1 2 3
 DESKEW_UNIT_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(DESKEW_UNIT_LIST))
 DESKEW_UNIT_LABELS  := $(foreach seed,$(DESKEW_SEEDS),unit/deskew:$(seed))
 
-.PHONY: fec-unit-deskew
+.PHONY: fec-unit-deskew-summary
 
-fec-unit-deskew:
-	@$(call FEC_STEP_START,unit/deskew)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix fec-unit-run/unit/deskew.,$(DESKEW_SEEDS)); \
-	status=$$?; \
-	$(call FEC_STEP_SUMMARY,fec deskew,$(DESKEW_UNIT_LABELS)) && [ $$status -eq 0 ]
+FEC_PREPARE_fec-unit-deskew = $(call FEC_STEP_START,unit/deskew)
+FEC_BUILDS_fec-unit-deskew := $(DESKEW_UNIT_DIR)/tb_deskew
+FEC_RUNS_fec-unit-deskew   := $(addprefix fec-unit-run/unit/deskew.,$(DESKEW_SEEDS))
+
+fec-unit-deskew-summary:
+	@$(call FEC_STEP_SUMMARY,fec deskew,$(DESKEW_UNIT_LABELS))
 
 $(DESKEW_UNIT_DIR)/tb_deskew: $(DESKEW_UNIT_SOURCES) $(DESKEW_UNIT_LIST)
 	@mkdir -p $(@D)

@@ -23,13 +23,14 @@ FEC_GEARBOX_UNIT_LABELS := $(foreach size,$(FEC_SIZES),\
                            sim/gearbox4:1
 FEC_GEARBOX_UNIT_RUNS   := $(addprefix fec-unit-run/,$(subst :,.,$(FEC_GEARBOX_UNIT_LABELS)))
 
-.PHONY: fec-test-gearbox
+.PHONY: fec-test-gearbox-summary
 
-fec-test-gearbox:
-	@$(call FEC_STEP_START,unit/gearbox); $(call FEC_STEP_START,sim/gearbox)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_GEARBOX_UNIT_RUNS); \
-	status=$$?; \
-	$(call FEC_STEP_SUMMARY,fec gearbox,$(FEC_GEARBOX_UNIT_LABELS)) && [ $$status -eq 0 ]
+FEC_PREPARE_fec-test-gearbox = $(call FEC_STEP_START,unit/gearbox); $(call FEC_STEP_START,sim/gearbox)
+FEC_BUILDS_fec-test-gearbox := $(foreach size,$(FEC_SIZES),$(call FEC_GEARBOX_UNIT_DIR,$(size))/Vtb_gearbox)
+FEC_RUNS_fec-test-gearbox   := $(FEC_GEARBOX_UNIT_RUNS)
+
+fec-test-gearbox-summary:
+	@$(call FEC_STEP_SUMMARY,fec gearbox,$(FEC_GEARBOX_UNIT_LABELS))
 
 # A build that fails shows its log and fails its runs
 define FEC_GEARBOX_UNIT_RULES

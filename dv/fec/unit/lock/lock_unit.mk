@@ -23,13 +23,14 @@ FEC_LOCK_UNIT_LABELS := $(foreach size,$(FEC_SIZES),\
                         sim/lock4:1
 FEC_LOCK_UNIT_RUNS   := $(addprefix fec-unit-run/,$(subst :,.,$(FEC_LOCK_UNIT_LABELS)))
 
-.PHONY: fec-test-lock
+.PHONY: fec-test-lock-summary
 
-fec-test-lock:
-	@$(call FEC_STEP_START,unit/lock); $(call FEC_STEP_START,sim/lock)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_LOCK_UNIT_RUNS); \
-	status=$$?; \
-	$(call FEC_STEP_SUMMARY,fec lock,$(FEC_LOCK_UNIT_LABELS)) && [ $$status -eq 0 ]
+FEC_PREPARE_fec-test-lock = $(call FEC_STEP_START,unit/lock); $(call FEC_STEP_START,sim/lock)
+FEC_BUILDS_fec-test-lock := $(foreach size,$(FEC_SIZES),$(call FEC_LOCK_UNIT_DIR,$(size))/Vtb_lock)
+FEC_RUNS_fec-test-lock   := $(FEC_LOCK_UNIT_RUNS)
+
+fec-test-lock-summary:
+	@$(call FEC_STEP_SUMMARY,fec lock,$(FEC_LOCK_UNIT_LABELS))
 
 # A build that fails shows its log and fails its runs
 define FEC_LOCK_UNIT_RULES

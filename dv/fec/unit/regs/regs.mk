@@ -18,18 +18,17 @@ FEC_REGS_RUNS := $(foreach size,$(FEC_SIZES),\
                    $(foreach seed,$(FEC_REGS_SEEDS),fec-unit-regs-$(size)-$(seed))) \
                  fec-sim-regs-4-1
 
-FEC_TEST_STEPS += fec-test-regs
-
-.PHONY: fec-test-regs
-
 FEC_REGS_LABELS := $(foreach size,$(FEC_SIZES),$(foreach seed,$(FEC_REGS_SEEDS),unit/regs$(size):$(seed))) \
                    sim/regs4:1
 
-fec-test-regs:
-	@$(call FEC_STEP_START,unit/regs); $(call FEC_STEP_START,sim/regs)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FEC_REGS_RUNS); \
-	status=$$?; \
-	$(call FEC_STEP_SUMMARY,fec regs,$(FEC_REGS_LABELS)) && [ $$status -eq 0 ]
+.PHONY: fec-test-regs-summary
+
+FEC_PREPARE_fec-test-regs = $(call FEC_STEP_START,unit/regs); $(call FEC_STEP_START,sim/regs)
+FEC_BUILDS_fec-test-regs := $(foreach size,$(FEC_SIZES),$(call FEC_REGS_DIR,$(size))/Vtb_fec_regs)
+FEC_RUNS_fec-test-regs   := $(FEC_REGS_RUNS)
+
+fec-test-regs-summary:
+	@$(call FEC_STEP_SUMMARY,fec regs,$(FEC_REGS_LABELS))
 
 define FEC_REGS_RULES
 $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs: $(FEC_REGS_SOURCES) $(FEC_REGS_LIST) $(FEC_WAIVE)
