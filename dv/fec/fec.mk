@@ -110,6 +110,60 @@ FEC_COVER_OPTS    = $(if $(filter $(1),$(FEC_COVER_BUILDS)),--coverage-line --co
                       dv/fec/cover/fr_fec_cover.vlt)
 FEC_COVER_RUN     = +verilator+coverage+file+$(FEC_COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
+# ----------------------------------------------------------------------------
+# Seeded unit benches
+# ----------------------------------------------------------------------------
+# $(call FEC_SEEDED_UNIT,NAME,SEEDS): the testbench tb_NAME of
+# dv/fec/unit/NAME, built once at each lane count and run on every seed from
+# a random start state, and run once at four lanes in the simulator in four
+# states. Its step is fec-test-NAME, and a run passes when it exits 0 and
+# prints its PASS line.
+fec_seeded_list = dv/fec/unit/$(1)/$(1)_unit.f
+fec_seeded_dir  = $(BUILD)/fec/unit/$(1)$(2)
+FEC_UNIT_BUILD  = $(call VERILATOR_OPT,$(UNIT_OPT))
+
+FEC_SEEDED_VERILATE = $(VERILATOR) --binary --timing --assert -Wno-fatal \
+                      --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(2) \
+                      $(call FEC_COVER_OPTS,unit_$(1)$(2)) \
+                      -f $(call fec_seeded_list,$(1)) --top-module tb_$(1) \
+                      -Mdir $(call fec_seeded_dir,$(1),$(2)) -o Vtb_$(1) $(FEC_UNIT_BUILD)
+
+# A build that fails shows its log and fails its runs
+define FEC_SEEDED_SIZE
+$(call fec_seeded_dir,$(1),$(2))/Vtb_$(1): $(FEC_SEEDED_SOURCES_$(1)) $(call fec_seeded_list,$(1))
+	@mkdir -p $$(@D)
+	@if ! $(call FEC_SEEDED_VERILATE,$(1),$(2)) > $$(@D)/build.log 2>&1; then \
+	  tail -20 $$(@D)/build.log; \
+	  exit 1; \
+	fi
+
+fec-unit-run/unit/$(1)$(2).%: $(call fec_seeded_dir,$(1),$(2))/Vtb_$(1)
+	@$$(call FEC_STEP_RUN,unit/$(1)$(2):$$*,PASS tb_$(1),\
+	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,unit/$(1)$(2):$$*))
+endef
+
+define FEC_SEEDED_UNIT
+FEC_SEEDED_SOURCES_$(1) := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(call fec_seeded_list,$(1)))
+FEC_SEEDED_LABELS_$(1)  := $(foreach size,$(FEC_SIZES),$(foreach seed,$(2),unit/$(1)$(size):$(seed))) \
+                           sim/$(1)4:1
+
+FEC_PREPARE_fec-test-$(1) = $$(call FEC_STEP_START,unit/$(1)); $$(call FEC_STEP_START,sim/$(1))
+FEC_BUILDS_fec-test-$(1) := $(foreach size,$(FEC_SIZES),$(call fec_seeded_dir,$(1),$(size))/Vtb_$(1))
+FEC_RUNS_fec-test-$(1)   := $$(addprefix fec-unit-run/,$$(subst :,.,$$(FEC_SEEDED_LABELS_$(1))))
+
+.PHONY: fec-test-$(1)-summary
+
+fec-test-$(1)-summary:
+	@$$(call FEC_STEP_SUMMARY,fec $(1),$$(FEC_SEEDED_LABELS_$(1)))
+
+$$(foreach size,$(FEC_SIZES),$$(eval $$(call FEC_SEEDED_SIZE,$(1),$$(size))))
+
+fec-unit-run/sim/$(1)4.1:
+	@$$(call FEC_STEP_RUN,sim/$(1)4:1,PASS tb_$(1),\
+	  $$(call SIM_UNIT,tb_$(1),$(call fec_seeded_list,$(1)),,,FR_FEC_LANES=4,1,+seed=1))
+endef
+
 -include dv/fec/tb/tests.mk
 -include dv/fec/unit/unit.mk
 -include dv/fec/unit/regs/regs.mk
