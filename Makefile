@@ -577,10 +577,11 @@ mutant-sim:
 	  $(call TB_RUN_ARGS,$(TEST),$(SEED)))
 
 # The draw of the table, printed again from the present RTL
-MUTANT_SEED := 41504
+MUTANT_SEED  := 41504
+MUTANT_UNITS := dv/mutants/units.txt
 
 mutant-draw:
-	@dv/mutants/draw.sh $(MUTANT_SEED)
+	@dv/mutants/draw.sh $(MUTANT_UNITS) $(MUTANT_SEED)
 
 # ----------------------------------------------------------------------------
 # Layout, equivalence and netlist tests at 16 symbols

@@ -119,14 +119,16 @@ unit gets the whole part of its quota of 30, with a floor of one, and the
 lines left go to the largest fractional parts. The control lines of each
 share are then scaled so that they add up to 15. The top level has a
 control quota below the others' remainders, so its one line is datapath.
-``dv/fec/mutants/draw.sh --shares`` prints the sizes and shares without
-drawing.
+``dv/mutants/draw.sh --shares dv/fec/mutants/units.txt 544514`` prints the
+sizes and shares without drawing.
 
 3 Drawing the lines
 ===================
 
-``dv/fec/mutants/draw.sh`` takes its candidates from the receiver's
-``dv/mutants/candidates.py``, which lists the assignments, conditions, case
+The receiver's script ``dv/mutants/draw.sh`` draws the lines with the unit
+table ``dv/fec/mutants/units.txt``, which names the units above, the FEC
+files of ``rtl/fr_fec_top_4.f`` and the control words below. The candidates
+come from ``dv/mutants/candidates.py``, which lists the assignments, conditions, case
 selectors and case items outside the assertion sections (Mutation test,
 section 3). The pools are then set again with two changes, because the
 receiver's control words are matched anywhere in a name and miss the FEC's
@@ -147,10 +149,10 @@ of a flop stay in the control pool. The rule is applied to the text alone,
 so the fields of the key equation's register set (``state.delta``) count as
 control and an enumeration item counts as datapath.
 
-``make fec-mutant-draw`` runs the script with the seed 544514. Each unit and
-pool with a nonzero count draws that count of lines with one call of
-``shuf``, whose random source is an AES stream keyed by the seed, the unit
-and the pool:
+``make fec-mutant-draw`` runs the script with the table and the seed 544514.
+Each unit and pool with a nonzero count draws that count of lines with one
+call of ``shuf``, whose random source is an AES stream keyed by the seed, the
+stream name ``fec`` of the table, the unit and the pool:
 
 .. code-block:: sh
 
@@ -161,11 +163,14 @@ The draw rules were committed first. The draw was then made once, after every
 FEC unit had landed, on commit dc3b3d3, with GNU coreutils 9.7 and OpenSSL
 3.5, and its output is kept in ``dv/fec/mutants/draw.txt``. The faults were
 written and committed before any mutant was run, and no line was chosen or
-replaced by hand. The command was:
+replaced by hand. The draw was made with a script of the FEC decoder's own,
+``dv/fec/mutants/draw.sh 544514``, which the receiver's script has since
+replaced. Run on a checkout of commit dc3b3d3 with the table above, the
+present script prints the same shares and the same 30 lines:
 
 .. code-block:: sh
 
-   dv/fec/mutants/draw.sh 544514 > dv/fec/mutants/draw.txt
+   dv/mutants/draw.sh dv/fec/mutants/units.txt 544514
 
 3.1 Lines moved since the draw
 ------------------------------

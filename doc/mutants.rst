@@ -159,8 +159,8 @@ control pool holds only 44% of the candidates, the scaling gives control lines t
 small units with many conditions (``detect``, ``decode``, ``histogram``) ahead
 of the larger fractional parts of the datapath.
 
-``dv/mutants/draw.sh --shares`` prints the sizes and shares above without
-drawing.
+``dv/mutants/draw.sh --shares dv/mutants/units.txt 41504`` prints the sizes
+and shares above without drawing.
 
 3 Drawing the lines
 ===================
@@ -188,9 +188,13 @@ the name that it assigns contains one of these words: ``valid``, ``enable``,
 ``slip``, ``event``, ``accept`` and ``mode``. Every other candidate is in the
 datapath pool.
 
-``make mutant-draw`` runs ``dv/mutants/draw.sh`` with the seed 41504. For each
-unit and pool with a nonzero count it draws that count of lines with one call
-of ``shuf`` from the pool's candidates, listed in file and line order:
+``make mutant-draw`` runs ``dv/mutants/draw.sh`` with the unit table
+``dv/mutants/units.txt`` and the seed 41504. The table names the units of
+section 2 and the file list ``rtl/fr_top_128.f``, whose files were every file
+of ``rtl/`` when the lines were drawn. The FEC decoder's draw runs the same
+script with its own table. For each unit and pool with a nonzero count the
+script draws that count of lines with one call of ``shuf`` from the pool's
+candidates, listed in file and line order:
 
 .. code-block:: sh
 
@@ -206,11 +210,14 @@ versions of ``shuf`` may turn the same stream into other lines.
 The present draw was made on commit 501e60c, whose ``rtl/`` is that of commit
 394a8b4, and its output is kept in ``dv/mutants/draw.txt``. It was committed
 before any of its mutants was run, and none of its lines was chosen or
-replaced by hand afterwards. The command was:
+replaced by hand afterwards. The command was then
+``dv/mutants/draw.sh 41504``, from the receiver's own script. The present
+script, run on a checkout of commit 501e60c with the table above, prints the
+same shares and the same 30 lines:
 
 .. code-block:: sh
 
-   dv/mutants/draw.sh 41504 > dv/mutants/draw.txt
+   dv/mutants/draw.sh dv/mutants/units.txt 41504
 
 ``make mutant-draw`` prints the draw again from the present RTL. It gives the
 same lines only while the candidates of every unit are unchanged.

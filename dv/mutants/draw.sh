@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # ============================================================================
 # draw.sh
-# Shares the mutant lines among the units and draws them
+# Shares the mutant lines of a unit table and draws them
 # ============================================================================
 
 set -euo pipefail
@@ -13,149 +13,208 @@ if [ "${1:-}" = --shares ]; then
   SHARES_ONLY=1
   shift
 fi
-SEED=${1:-41504}
+if [ $# -ne 2 ] || [ ! -f "$1" ]; then
+  echo "usage: dv/mutants/draw.sh [--shares] UNIT_TABLE SEED" >&2
+  exit 1
+fi
+TABLE=$1
+SEED=$2
 TOTAL=30
 CONTROL=15
 
 # ----------------------------------------------------------------------------
-# Units
+# Unit table
 # ----------------------------------------------------------------------------
-# Every file of rtl/*.sv must sit in exactly one unit.
-UNITS="
-ingress     fr_ingress fr_ingress_trim fr_ingress_align
-ffe         fr_ffe
-dfe         fr_dfe fr_dfe_resolver
-mlse        fr_mlse fr_mlse_block fr_mlse_acs fr_mlse_line
-detect      fr_detect fr_word_delay fr_ram_1r1w
-decode      fr_decode
-monitor     fr_prbs_check fr_prbs_sum fr_counters
-registers   fr_regs fr_regs_file fr_regs_pkg
-cdr         fr_cdr fr_cdr_detector fr_cdr_loop fr_cdr_tracker
-adaptation  fr_adapt
-histogram   fr_hist
-top         fr_top fr_reset_sync fr_pkg fr_delay
-"
-
-unit_of() {
-  echo "$UNITS" | awk -v name="$1" '{ for (i = 2; i <= NF; i++) if ($i == name) print $1 }'
+# A line "list FILE" names the file list of the draw, "files PATTERN" keeps
+# the files of that list whose names match, "stream NAME" adds a name to the
+# key of every random stream, and "words WORD.." gives the control words of
+# the assigned names (see Candidates). Every other line that is not a comment
+# is a unit and the patterns of its file names. Names are matched without
+# folder and suffix.
+setting() {
+  awk -v name="$1" '$1 == name { for (i = 2; i <= NF; i++) print $i }' "$TABLE"
 }
 
-for path in rtl/*.sv; do
-  name=$(basename "$path" .sv)
-  if [ "$(unit_of "$name" | wc -l)" -ne 1 ]; then
+LIST=$(setting list)
+FILES=$(setting files)
+STREAM=$(setting stream)
+WORDS=$(setting words | tr '\n' ' ')
+UNITS=$(awk '!/^[ \t]*(#|$)/ && $1 !~ /^(list|files|stream|words)$/' "$TABLE")
+
+if [ -z "$LIST" ] || [ ! -f "$LIST" ]; then
+  echo "error: the unit table names no file list, or the list is missing" >&2
+  exit 1
+fi
+files=$(grep -o '^rtl/[A-Za-z0-9_]*\.sv' "$LIST" | sort -u | while read -r path; do
+  case $(basename "$path" .sv) in
+    ${FILES:-*}) echo "$path" ;;
+  esac
+done)
+if [ -z "$files" ] || [ -z "$UNITS" ]; then
+  echo "error: no files or no units to draw from" >&2
+  exit 1
+fi
+
+unit_of() {
+  local name=$1 unit patterns pattern
+  while read -r unit patterns; do
+    set -f
+    for pattern in $patterns; do
+      case $name in
+        $pattern) echo "$unit"; break ;;
+      esac
+    done
+    set +f
+  done <<< "$UNITS"
+}
+
+placed=$(mktemp)
+pool=$(mktemp)
+trap 'rm -f "$placed" "$pool"' EXIT
+
+for path in $files; do
+  unit=$(unit_of "$(basename "$path" .sv)")
+  if [ "$(echo "$unit" | grep -c .)" -ne 1 ]; then
     echo "error: $path is not in exactly one unit" >&2
     exit 1
   fi
+  echo "$path $unit" >> "$placed"
 done
 
 # ----------------------------------------------------------------------------
-# Candidates by unit
+# Candidates
 # ----------------------------------------------------------------------------
-# Each line is unit, pool, file:line and text.
-candidates=$(python3 dv/mutants/candidates.py rtl/*.sv |
-  UNITS="$UNITS" awk -F'\t' -v OFS='\t' '
-    BEGIN {
-      count = split(ENVIRON["UNITS"], rows, "\n")
-      for (row = 1; row <= count; row++) {
-        fields = split(rows[row], names, " ")
-        for (i = 2; i <= fields; i++) unit["rtl/" names[i] ".sv"] = names[1]
-      }
-    }
-    {
-      split($1, place, ":")
-      pool = $2
-      $2 = $1
-      $1 = pool
-      print unit[place[1]], $0
-    }')
+# The lines and pools of candidates.py. With control words, an assignment
+# outside the reset branch of a flop is control when a part of its name
+# (split at underscores and dots) begins with one of the words, so a register
+# named first_ is not taken for a reset. Each output line is unit, pool,
+# file:line and text.
+python3 dv/mutants/candidates.py $files | python3 -c '
+import re
+import sys
+
+WORDS = tuple(sys.argv[2:])
+ASSIGNMENT = re.compile(r"^(?:assign\s+)?([A-Za-z_]\w*(?:\s*\[[^;]*?\]|\.[A-Za-z_]\w*)*)"
+                        r"\s*(?:<=|=|\|=|&=|\^=|\+=|-=)(?!=)")
+SELECT = re.compile(r"\[[^\[\]]*\]")
+RESET = re.compile(r"^\s*if\s*\(\s*!\s*\w*rst_n\w*\s*\)")
+
+def control_name(name):
+    while SELECT.search(name):
+        name = SELECT.sub("", name)
+    parts = re.split(r"[_.\s]+", name.lower())
+    return any(part.startswith(word) for part in parts for word in WORDS)
+
+def reset_lines(path):
+    lines = open(path).read().split("\n")
+    inside, indent = set(), None
+    for number, line in enumerate(lines, start=1):
+        depth = len(line) - len(line.lstrip())
+        if indent is not None and line.strip() and depth <= indent:
+            indent = None
+        if indent is not None:
+            inside.add(number)
+        if RESET.match(line):
+            indent = depth
+    return inside
+
+unit = dict(line.split() for line in open(sys.argv[1]))
+resets = {path: reset_lines(path) for path in unit} if WORDS else {}
+for line in sys.stdin:
+    place, pool, text = line.rstrip("\n").split("\t", 2)
+    path, number = place.split(":")
+    match = ASSIGNMENT.match(text) if WORDS else None
+    if match and int(number) not in resets[path]:
+        pool = "control" if control_name(match.group(1)) else "datapath"
+    print(unit[path], pool, place, text, sep="\t")
+' "$placed" $WORDS > "$pool"
 
 # ----------------------------------------------------------------------------
 # Shares
 # ----------------------------------------------------------------------------
-# Largest remainder with a floor of one, for the share of each unit and then
-# for its control lines (see the rule in doc/mutants.rst). Each output line is
-# unit, size, control candidates, datapath candidates, control share and
-# datapath share.
-shares=$(echo "$candidates" | python3 -c '
+# Largest remainder with a floor of one for each unit, then the control lines
+# of each share scaled to the control total. Ties go to the larger unit and
+# then to the unit listed first. A unit without files gets no share. Each
+# output line is unit, size, control and datapath candidates, and control and
+# datapath shares.
+shares=$(python3 -c '
 import sys
 from fractions import Fraction
 from math import floor
 
-total, control_total = int(sys.argv[1]), int(sys.argv[2])
-units = sys.argv[3:]
+total, control_total = int(sys.argv[2]), int(sys.argv[3])
+units = sys.argv[4:]
 pools = {unit: {"control": 0, "datapath": 0} for unit in units}
-for line in sys.stdin:
+for line in open(sys.argv[1]):
     unit, pool = line.split("\t")[:2]
     pools[unit][pool] += 1
+units = [unit for unit in units if sum(pools[unit].values())]
 size = {unit: pools[unit]["control"] + pools[unit]["datapath"] for unit in units}
 order = {unit: index for index, unit in enumerate(units)}
 
 def rank(unit, remainder):
     return (-remainder, -size[unit], order[unit])
 
-# Unit shares
-all_lines = sum(size.values())
-quota = {unit: Fraction(total * size[unit], all_lines) for unit in units}
-share = {unit: max(1, floor(quota[unit])) for unit in units}
-raised = {unit for unit in units if floor(quota[unit]) == 0}
-left = total - sum(share.values())
-open_units = sorted((unit for unit in units if unit not in raised),
-                    key=lambda unit: rank(unit, quota[unit] - floor(quota[unit])))
-if left < 0 or left > len(open_units):
-    sys.exit("error: the shares cannot be fitted to the total")
-for unit in open_units[:left]:
-    share[unit] += 1
+def complete(counts, quota, left, open_units, what):
+    if left < 0 or left > len(open_units):
+        sys.exit(f"error: the {what} cannot be fitted to the total")
+    for unit in sorted(open_units, key=lambda unit: rank(unit, quota[unit] - counts[unit]))[:left]:
+        counts[unit] += 1
 
-# Control lines of each share, with the quotas scaled to the control total
+# Unit shares
+quota = {unit: Fraction(total * size[unit], sum(size.values())) for unit in units}
+share = {unit: max(1, floor(quota[unit])) for unit in units}
+complete(share, quota, total - sum(share.values()),
+         [unit for unit in units if floor(quota[unit]) > 0], "shares")
+
+# Control lines of each share
 raw = {unit: Fraction(share[unit] * pools[unit]["control"], size[unit]) for unit in units}
 scaled = {unit: raw[unit] * control_total / sum(raw.values()) for unit in units}
 low = {unit: max(0, share[unit] - pools[unit]["datapath"]) for unit in units}
 high = {unit: min(share[unit], pools[unit]["control"]) for unit in units}
 control = {unit: min(high[unit], max(low[unit], floor(scaled[unit]))) for unit in units}
-left = control_total - sum(control.values())
-open_units = sorted((unit for unit in units if control[unit] < high[unit]),
-                    key=lambda unit: rank(unit, scaled[unit] - control[unit]))
-if left < 0 or left > len(open_units):
-    sys.exit("error: the control lines cannot be fitted to the total")
-for unit in open_units[:left]:
-    control[unit] += 1
+complete(control, scaled, control_total - sum(control.values()),
+         [unit for unit in units if control[unit] < high[unit]], "control lines")
 
 for unit in units:
     print(unit, size[unit], pools[unit]["control"], pools[unit]["datapath"], control[unit],
           share[unit] - control[unit])
-' "$TOTAL" "$CONTROL" $(echo "$UNITS" | awk '{ print $1 }'))
-
-# ----------------------------------------------------------------------------
-# Draw
-# ----------------------------------------------------------------------------
-# Each unit and pool reads its own AES stream, seeded by the seed, the unit
-# and the pool. shuf reads a repeated short pattern such as the output of yes
-# as nearly constant and would then draw from the head of the list.
-seeded_bytes() {
-  openssl enc -aes-256-ctr -md sha256 -pass pass:"$SEED:$1:$2" -nosalt < /dev/zero 2> /dev/null
-}
+' "$pool" "$TOTAL" "$CONTROL" $(echo "$UNITS" | awk '{ print $1 }'))
 
 if [ "$SHARES_ONLY" -eq 1 ]; then
   echo "$shares"
   exit 0
 fi
 
+# ----------------------------------------------------------------------------
+# Draw
+# ----------------------------------------------------------------------------
+# Each unit and pool reads its own AES stream, keyed by the seed, the stream
+# name of the table, the unit and the pool. shuf takes a short repeated source
+# such as the output of yes as nearly constant and would then draw from the
+# head of the list.
+seeded_bytes() {
+  openssl enc -aes-256-ctr -md sha256 -pass pass:"$SEED${STREAM:+:$STREAM}:$1:$2" -nosalt \
+    < /dev/zero 2> /dev/null
+}
+
 commit=$(git rev-parse --short HEAD 2> /dev/null || echo unknown)
-if ! git diff --quiet HEAD -- rtl 2> /dev/null; then
+if [ "$commit" != unknown ] && ! git diff --quiet HEAD -- $files 2> /dev/null; then
   commit="$commit with local changes"
 fi
 
-echo "# Written by dv/mutants/draw.sh $SEED on the RTL of commit $commit"
+echo "# Written by dv/mutants/draw.sh $TABLE $SEED on the RTL of commit $commit"
+echo "# Files: $(echo $files | sed 's#rtl/##g')"
 echo "# unit size control datapath control_share datapath_share"
 echo "$shares" | sed 's/^/# /'
 
 while read -r unit size control_size datapath_size control datapath; do
-  for pool in control datapath; do
-    count=$([ "$pool" = control ] && echo "$control" || echo "$datapath")
+  for kind in control datapath; do
+    count=$([ "$kind" = control ] && echo "$control" || echo "$datapath")
     if [ "$count" -eq 0 ]; then
       continue
     fi
-    echo "$candidates" | awk -F'\t' -v unit="$unit" -v pool="$pool" '$1 == unit && $2 == pool' |
-      shuf -n "$count" --random-source=<(seeded_bytes "$unit" "$pool")
+    awk -F'\t' -v unit="$unit" -v kind="$kind" '$1 == unit && $2 == kind' "$pool" |
+      shuf -n "$count" --random-source=<(seeded_bytes "$unit" "$kind")
   done
 done <<< "$shares"

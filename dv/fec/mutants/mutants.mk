@@ -10,6 +10,7 @@ FEC_MUTANT_TABLE   := dv/fec/mutants/mutants.tsv
 FEC_MUTANT_BENCHES := dv/fec/mutants/benches.tsv
 FEC_MUTANT_DIR     := $(FEC_BUILD)/mutants
 FEC_MUTANT_SEED    := 544514
+FEC_MUTANT_UNITS   := dv/fec/mutants/units.txt
 FEC_MUTANT_LIMIT   := 120
 
 FEC_MUTANT_RUN = python3 dv/mutants/run.py --table $(FEC_MUTANT_TABLE) \
@@ -59,6 +60,7 @@ fec-mutant-sim:
 # ----------------------------------------------------------------------------
 # Draw
 # ----------------------------------------------------------------------------
-# Prints the draw again from the present RTL
+# Prints the draw again from the present RTL, with the receiver's script and
+# the FEC unit table
 fec-mutant-draw:
-	@dv/fec/mutants/draw.sh $(FEC_MUTANT_SEED)
+	@dv/mutants/draw.sh $(FEC_MUTANT_UNITS) $(FEC_MUTANT_SEED)
