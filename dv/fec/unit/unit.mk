@@ -15,14 +15,7 @@ FEC_UNIT_DIR     := build/fec/unit_decoder
 FEC_UNIT_RESULTS := $(FEC_UNIT_DIR)/results
 FEC_UNIT_LOGS    := $(FEC_UNIT_DIR)/logs
 FEC_UNIT_STAMPS  := $(FEC_UNIT_DIR)/stamps
-FEC_UNIT_JOBS    ?= $(or $(JOBS),2)
-
-# The two builds run side by side and share the jobs. The code that runs once
-# at start is compiled without optimization, which takes about 40% off each
-# build and nothing measurable off a run.
-FEC_UNIT_BUILD_JOBS = $(shell echo $$(( ($(FEC_UNIT_JOBS) + 1) / 2 )))
-FEC_UNIT_OPT       := -O1
-FEC_UNIT_OPT_SLOW  := -O0
+FEC_UNIT_OPT     := -O1
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -60,14 +53,13 @@ fec_unit_build  = $(FEC_UNIT_DIR)/lanes$(1)
 fec_unit_binary = $(call fec_unit_build,$(1))/Vtb_fec_decoder
 fec_unit_stamp  = $(FEC_UNIT_STAMPS)/lanes$(1).built
 
-FEC_UNIT_VERILATOR = $(VERILATOR) --binary --timing --assert -j $(FEC_UNIT_BUILD_JOBS) \
+FEC_UNIT_VERILATOR = $(VERILATOR) --binary --timing --assert \
                      -Wno-fatal --x-assign unique --x-initial unique \
                      $(call FEC_COVER_OPTS,fec_unit_lanes$(1)) \
                      +define+FR_FEC_LANES=$(1) --top-module tb_fec_decoder \
                      -Mdir $(call fec_unit_build,$(1)) -o Vtb_fec_decoder \
                      -f $(FEC_UNIT_LIST) $(abspath $(FEC_UNIT_REF_LIB)) \
-                     -MAKEFLAGS OPT_FAST=$(FEC_UNIT_OPT) -MAKEFLAGS OPT_GLOBAL=$(FEC_UNIT_OPT) \
-                     -MAKEFLAGS OPT_SLOW=$(FEC_UNIT_OPT_SLOW)
+                     $(call FEC_UNIT_BUILD,$(FEC_UNIT_OPT))
 
 # A failed build leaves no binary, so its runs fail too
 $(FEC_UNIT_STAMPS)/lanes%.built: $(FEC_UNIT_REF_LIB)

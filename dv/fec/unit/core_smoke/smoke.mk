@@ -29,7 +29,7 @@ $(call FEC_SMOKE_DIR,$(1))/Vtb_core_smoke: $(FEC_SMOKE_SOURCES) $(FEC_SMOKE_LIST
 	    --x-assign unique --x-initial unique $(call FEC_COVER_OPTS,unit_core_smoke$(1)) \
 	    +define+FR_FEC_LANES=$(1) --top-module tb_core_smoke \
 	    -Mdir $$(@D) -o Vtb_core_smoke -f $(FEC_SMOKE_LIST) \
-	    $(call VERILATOR_OPT,$(UNIT_OPT)) > $$(@D)/build.log 2>&1; then \
+	    $(call FEC_UNIT_BUILD,$(UNIT_OPT)) > $$(@D)/build.log 2>&1; then \
 	  tail -20 $$(@D)/build.log; \
 	  exit 1; \
 	fi

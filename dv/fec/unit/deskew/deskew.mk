@@ -10,6 +10,12 @@ DESKEW_SEEDS        ?= 1 2 3
 DESKEW_UNIT_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(DESKEW_UNIT_LIST))
 DESKEW_UNIT_LABELS  := $(foreach seed,$(DESKEW_SEEDS),unit/deskew:$(seed))
 
+# The bench's initial block becomes one coroutine of about 180,000 lines of
+# C++. Compiled without optimization, the bench builds in about 140 s of
+# processor time instead of 490 s at -O1 and 570 s at -Og, and a run takes
+# about 15 s instead of 2 s.
+DESKEW_OPT          := -O0
+
 .PHONY: fec-unit-deskew-summary
 
 FEC_PREPARE_fec-unit-deskew = $(call FEC_STEP_START,unit/deskew)
@@ -21,10 +27,10 @@ fec-unit-deskew-summary:
 
 $(DESKEW_UNIT_DIR)/tb_deskew: $(DESKEW_UNIT_SOURCES) $(DESKEW_UNIT_LIST)
 	@mkdir -p $(@D)
-	@if ! $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -j $(JOBS) -Wno-fatal \
+	@if ! $(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wno-fatal \
 	    --x-assign unique --x-initial unique $(call FEC_COVER_OPTS,unit_deskew) \
 	    --top-module tb_deskew -Mdir $(@D) -o tb_deskew -f $(DESKEW_UNIT_LIST) \
-	    $(call VERILATOR_OPT,$(UNIT_OPT)) > $(@D)/build.log 2>&1; then \
+	    $(call FEC_UNIT_BUILD,$(DESKEW_OPT)) > $(@D)/build.log 2>&1; then \
 	  tail -20 $(@D)/build.log; \
 	  exit 1; \
 	fi

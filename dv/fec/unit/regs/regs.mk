@@ -37,8 +37,8 @@ $(call FEC_REGS_DIR,$(1))/Vtb_fec_regs: $(FEC_REGS_SOURCES) $(FEC_REGS_LIST) $(F
 	    --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(1) \
 	    $(call FEC_COVER_OPTS,unit_regs$(1)) \
 	    --top-module tb_fec_regs -Mdir $$(@D) -o Vtb_fec_regs \
-	    $(FEC_WAIVE) -f $(FEC_REGS_LIST) -MAKEFLAGS OPT_FAST=$(FEC_REGS_OPT) \
-	    -MAKEFLAGS OPT_GLOBAL=$(UNIT_OPT) > $$(@D)/build.log 2>&1; then \
+	    $(FEC_WAIVE) -f $(FEC_REGS_LIST) $(call FEC_UNIT_BUILD,$(FEC_REGS_OPT)) \
+	    > $$(@D)/build.log 2>&1; then \
 	  tail -20 $$(@D)/build.log; \
 	  exit 1; \
 	fi
