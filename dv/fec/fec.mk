@@ -256,6 +256,16 @@ FEC_TEST_ORDER := $(call fec_unique,$(foreach step,$(FEC_BUILD_ORDER) $(FEC_TEST
 
 fec-test-graph: $(FEC_TEST_ORDER)
 
+# In the graph every build and run waits for the C libraries that some of
+# them link. Make queues each job that it finds ready in the order found, so
+# otherwise the builds and runs that need no library would be queued while
+# the libraries compile, and the builds that link them would start last.
+FEC_TEST_LIBRARIES := $(FEC_MODEL_LIB) $(FEC_UNIT_REF_LIB) $(FEC_SYSTEM_FILES)
+
+ifneq ($(filter fec-test-graph,$(MAKECMDGOALS)),)
+$(filter-out $(FEC_TEST_LIBRARIES),$(FEC_TEST_ORDER)): | $(FEC_TEST_LIBRARIES)
+endif
+
 # The system step keeps a recipe of its own, so that it also runs from
 # system.mk alone
 $(filter-out fec-test-system,$(FEC_TEST_STEPS)):
