@@ -262,24 +262,29 @@ VERILATOR_COUNTERS = $(VERILATOR) --binary --timing --assert $(VERILATOR_JOBS) \
                      $(call COVER_OPTS,unit_counters) \
                      $(call MUTANT_OPTS,unit_counters)
 
-# record LABEL LINE COMMAND..: runs the command into its own log and appends
-# the label and its result to the results file. A test passes when the command
-# exits 0 and, unless LINE is empty, a line of its log begins with LINE.
-RECORD = record() { \
-           label=$$1; line=$$2; shift 2; \
-           log=$(TEST_DIR)/$$(echo $$label | tr '/:' '__').log; \
-           start=$$(date +%s); \
-           if "$$@" > $$log 2>&1 && \
-              { [ -z "$$line" ] || \
-                awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
-                                      END { exit !found }' $$log; }; then \
-             result=pass; \
-           else \
-             result=fail; \
-           fi; \
-           echo "$$label $$result" >> $(RESULTS); \
-           printf '  %-40s %-4s %5d s\n' "$$label" $$result $$(( $$(date +%s) - start )); \
-         }
+# $(call RECORDER,RESULTS,LOG_DIR) defines record LABEL LINE COMMAND.., which
+# runs the command into its own log in LOG_DIR and appends the label, its
+# result and its seconds to RESULTS. A run passes when the command exits 0
+# and, unless LINE is empty, a line of its log begins with LINE. The runs of
+# the FEC top level and decoder core record with it too.
+RECORDER = record() { \
+             label=$$1; line=$$2; shift 2; \
+             log=$(2)/$$(echo $$label | tr '/:' '__').log; \
+             start=$$(date +%s); \
+             if "$$@" > $$log 2>&1 && \
+                { [ -z "$$line" ] || \
+                  awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
+                                        END { exit !found }' $$log; }; then \
+               result=pass; \
+             else \
+               result=fail; \
+             fi; \
+             seconds=$$(( $$(date +%s) - start )); \
+             echo "$$label $$result $$seconds" >> $(1); \
+             printf '  %-40s %-4s %5d s\n' "$$label" $$result $$seconds; \
+           }
+
+RECORD = $(call RECORDER,$(RESULTS),$(TEST_DIR))
 
 # build LABEL COMMAND..: a build that its tests need. A failed build is shown
 # with its log, and its tests then fail for want of the binary.
@@ -448,7 +453,7 @@ test-summary:
 	for label in $(TEST_LABELS); do \
 	  if ! grep -q "^$$label " $(RESULTS); then echo "FAILED: $$label (no result)"; blocking=$$((blocking + 1)); fi; \
 	done; \
-	while read label result; do \
+	while read label result seconds; do \
 	  known=no; \
 	  for entry in $(TB_KNOWN_FAIL); do \
 	    if [ "$$entry" = "$$label" ] || [ "$$entry" = "$${label#*/}" ]; then known=yes; fi; \

@@ -115,25 +115,8 @@ FEC_KNOWN_FAIL ?=
 # ----------------------------------------------------------------------------
 # Recorded runs
 # ----------------------------------------------------------------------------
-# record LABEL LINE COMMAND..: runs the command into its own log and appends
-# the label, its result and its seconds to the results file. A run passes
-# when the command exits 0 and a line of its log begins with LINE.
-FEC_RECORD = record() { \
-               label=$$1; line=$$2; shift 2; \
-               log=$(FEC_TEST_DIR)/$$(echo $$label | tr '/:' '__').log; \
-               start=$$(date +%s); \
-               if "$$@" > $$log 2>&1 && \
-                  { [ -z "$$line" ] || \
-                    awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
-                                          END { exit !found }' $$log; }; then \
-                 result=pass; \
-               else \
-                 result=fail; \
-               fi; \
-               seconds=$$(( $$(date +%s) - start )); \
-               echo "$$label $$result $$seconds" >> $(FEC_RESULTS); \
-               printf '  %-36s %-4s %5d s\n' "$$label" $$result $$seconds; \
-             }
+# The receiver's recorder, with the results and logs of this step
+FEC_RECORD = $(call RECORDER,$(FEC_RESULTS),$(FEC_TEST_DIR))
 
 FEC_LABELS :=
 

@@ -76,23 +76,8 @@ $(FEC_UNIT_STAMPS)/lanes%.built: $(FEC_UNIT_REF_LIB)
 # ----------------------------------------------------------------------------
 # Recorded runs
 # ----------------------------------------------------------------------------
-# record LABEL LINE COMMAND..: runs the command into its own log and appends
-# the label and its result to the results file. A run passes when the command
-# exits 0 and a line of its log begins with LINE.
-FEC_UNIT_RECORD = record() { \
-                    label=$$1; line=$$2; shift 2; \
-                    log=$(FEC_UNIT_LOGS)/$$(echo $$label | tr '/:' '__').log; \
-                    start=$$(date +%s); \
-                    if "$$@" > $$log 2>&1 && \
-                       awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
-                                             END { exit !found }' $$log; then \
-                      result=pass; \
-                    else \
-                      result=fail; \
-                    fi; \
-                    echo "$$label $$result" >> $(FEC_UNIT_RESULTS); \
-                    printf '  %-40s %-4s %5d s\n' "$$label" $$result $$(( $$(date +%s) - start )); \
-                  }
+# The receiver's recorder, with the results and logs of this step
+FEC_UNIT_RECORD = $(call RECORDER,$(FEC_UNIT_RESULTS),$(FEC_UNIT_LOGS))
 
 fec_unit_test = $(firstword $(subst :, ,$(1)))
 fec_unit_seed = $(lastword $(subst :, ,$(1)))
@@ -137,7 +122,7 @@ fec-test-unit-summary:
 	for label in $(FEC_UNIT_LABELS); do \
 	  if ! grep -q "^$$label " $(FEC_UNIT_RESULTS); then echo "FAILED: $$label (no result)"; failed=$$((failed + 1)); fi; \
 	done; \
-	while read label result; do \
+	while read label result seconds; do \
 	  if [ $$result = pass ]; then passed=$$((passed + 1)); \
 	  else echo "FAILED: $$label"; failed=$$((failed + 1)); fi; \
 	done < $(FEC_UNIT_RESULTS); \
