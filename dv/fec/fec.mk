@@ -226,8 +226,8 @@ fec-model:
 #   FEC_RUNS_S     its runs, each waiting for its own build
 #   S-summary      a target that fails unless every run of S passed
 # make S runs one step alone. make fec-test runs the builds and runs of every
-# step as jobs of one make -j graph, so that each bench's runs start as soon
-# as its own build is done and no step waits for another.
+# step as jobs of one make -j graph, so that all of them share the job slots
+# and a run waits for its own build alone.
 FEC_TEST_STEPS := fec-test-top fec-test-unit fec-test-regs fec-test-smoke fec-test-lock \
                   fec-test-gearbox fec-unit-deskew fec-test-system
 
@@ -239,10 +239,9 @@ FEC_GRAPH = $(FEC_MAKE) -k -j $(JOBS) $(1); \
             status=$$?; \
             $(FEC_MAKE) -k $(2) && exit $$status
 
-# The builds start first, the longest first, then the system runs, which
-# take 1.5 to 2.5 minutes each, and the longest top-level runs, so that none
-# of them is left to end alone. The order of the builds is that of their
-# steps in FEC_BUILD_ORDER.
+# The builds start first, those of the steps with the most runs first, then
+# the system runs, the longest of all, and the longest top-level runs, so
+# that none of them is left to end alone.
 FEC_BUILD_ORDER := fec-test-unit fec-test-top fec-test-smoke fec-unit-deskew fec-test-regs \
                    fec-test-lock fec-test-gearbox
 
