@@ -128,9 +128,9 @@ sizes and shares without drawing.
 The receiver's script ``dv/mutants/draw.sh`` draws the lines with the unit
 table ``dv/fec/mutants/units.txt``, which names the units above, the FEC
 files of ``rtl/fr_fec_top_4.f`` and the control words below. The candidates
-come from ``dv/mutants/candidates.py``, which lists the assignments, conditions, case
-selectors and case items outside the assertion sections (Mutation test,
-section 3). The pools are then set again with two changes, because the
+come from ``dv/mutants/candidates.py``, which lists the assignments,
+conditions, case selectors and case items outside the assertion sections
+(Mutation test, section 3). The pools are then set again with two changes, because the
 receiver's control words are matched anywhere in a name and miss the FEC's
 own control signals:
 
