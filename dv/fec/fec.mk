@@ -9,6 +9,9 @@ FEC_BUILD   := $(BUILD)/fec
 FEC_LIST     = rtl/fr_fec_top_$(1).f
 FEC_WAIVE   := rtl/fr_fec_lint.vlt
 
+# The makefile that was read first, which the inner make calls read again
+FEC_MAKEFILE := $(firstword $(MAKEFILE_LIST))
+
 .PHONY: fec-lint fec-elab fec-test fec-coverage fec-formal fec-mutants fec-model
 
 # ----------------------------------------------------------------------------
@@ -52,8 +55,8 @@ fec-elab-%:
 # Verification steps
 # ----------------------------------------------------------------------------
 # Each verification folder defines its steps as targets of their own and adds
-# their names to these lists. A step with nothing in its list fails.
-FEC_TEST_STEPS     :=
+# their names to these lists. A step with nothing in its list fails. The test
+# steps are listed under Test graph below.
 FEC_COVERAGE_STEPS :=
 FEC_FORMAL_STEPS   :=
 FEC_MUTANT_STEPS   :=
@@ -107,6 +110,74 @@ FEC_COVER_OPTS    = $(if $(filter $(1),$(FEC_COVER_BUILDS)),--coverage-line --co
                       dv/fec/cover/fr_fec_cover.vlt)
 FEC_COVER_RUN     = +verilator+coverage+file+$(FEC_COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
+# ----------------------------------------------------------------------------
+# Unit bench builds
+# ----------------------------------------------------------------------------
+# $(call FEC_UNIT_BUILD,OPT): the build settings of every FEC unit bench, with
+# OPT for the generated model. Verilator gets -j 1, so that a build takes one
+# job slot of the test graph and compiles the generated C++ as one file of
+# each kind, which took 8% to 13% less processor time than the separate files
+# of the lock and register benches. Functions are split at 2000 statements,
+# as in the top-level benches, which took 3% off the decoder core's build.
+# The runtime library is compiled at the level of the receiver's benches,
+# which the compiler cache then serves.
+FEC_UNIT_BUILD = -j 1 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=$(1) \
+                 -MAKEFLAGS OPT_GLOBAL=$(UNIT_OPT)
+
+# ----------------------------------------------------------------------------
+# Seeded unit benches
+# ----------------------------------------------------------------------------
+# $(call FEC_SEEDED_UNIT,NAME,SEEDS): the testbench tb_NAME of
+# dv/fec/unit/NAME, built once at each lane count and run on every seed from
+# a random start state, and run once at four lanes in the simulator in four
+# states. Its step is fec-test-NAME, and a run passes when it exits 0 and
+# prints its PASS line.
+fec_seeded_list = dv/fec/unit/$(1)/$(1)_unit.f
+fec_seeded_dir  = $(BUILD)/fec/unit/$(1)$(2)
+
+FEC_SEEDED_VERILATE = $(VERILATOR) --binary --timing --assert -Wno-fatal \
+                      --x-assign unique --x-initial unique +define+FR_FEC_LANES=$(2) \
+                      $(call FEC_COVER_OPTS,unit_$(1)$(2)) \
+                      -f $(call fec_seeded_list,$(1)) --top-module tb_$(1) \
+                      -Mdir $(call fec_seeded_dir,$(1),$(2)) -o Vtb_$(1) \
+                      $(call FEC_UNIT_BUILD,$(UNIT_OPT))
+
+# A build that fails shows its log and fails its runs
+define FEC_SEEDED_SIZE
+$(call fec_seeded_dir,$(1),$(2))/Vtb_$(1): $(FEC_SEEDED_SOURCES_$(1)) $(call fec_seeded_list,$(1))
+	@mkdir -p $$(@D)
+	@if ! $(call FEC_SEEDED_VERILATE,$(1),$(2)) > $$(@D)/build.log 2>&1; then \
+	  tail -20 $$(@D)/build.log; \
+	  exit 1; \
+	fi
+
+fec-unit-run/unit/$(1)$(2).%: $(call fec_seeded_dir,$(1),$(2))/Vtb_$(1)
+	@$$(call FEC_STEP_RUN,unit/$(1)$(2):$$*,PASS tb_$(1),\
+	  $$< +seed=$$* +verilator+seed+$$* +verilator+rand+reset+2 \
+	  $(call FEC_COVER_RUN,unit/$(1)$(2):$$*))
+endef
+
+define FEC_SEEDED_UNIT
+FEC_SEEDED_SOURCES_$(1) := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(call fec_seeded_list,$(1)))
+FEC_SEEDED_LABELS_$(1)  := $(foreach size,$(FEC_SIZES),$(foreach seed,$(2),unit/$(1)$(size):$(seed))) \
+                           sim/$(1)4:1
+
+FEC_PREPARE_fec-test-$(1) = $$(call FEC_STEP_START,unit/$(1)); $$(call FEC_STEP_START,sim/$(1))
+FEC_BUILDS_fec-test-$(1) := $(foreach size,$(FEC_SIZES),$(call fec_seeded_dir,$(1),$(size))/Vtb_$(1))
+FEC_RUNS_fec-test-$(1)   := $$(addprefix fec-unit-run/,$$(subst :,.,$$(FEC_SEEDED_LABELS_$(1))))
+
+.PHONY: fec-test-$(1)-summary
+
+fec-test-$(1)-summary:
+	@$$(call FEC_STEP_SUMMARY,fec $(1),$$(FEC_SEEDED_LABELS_$(1)))
+
+$$(foreach size,$(FEC_SIZES),$$(eval $$(call FEC_SEEDED_SIZE,$(1),$$(size))))
+
+fec-unit-run/sim/$(1)4.1:
+	@$$(call FEC_STEP_RUN,sim/$(1)4:1,PASS tb_$(1),\
+	  $$(call SIM_UNIT,tb_$(1),$(call fec_seeded_list,$(1)),,,FR_FEC_LANES=4,1,+seed=1))
+endef
+
 -include dv/fec/tb/tests.mk
 -include dv/fec/unit/unit.mk
 -include dv/fec/unit/regs/regs.mk
@@ -122,7 +193,6 @@ FEC_COVER_RUN     = +verilator+coverage+file+$(FEC_COVER_DATA)/$(subst :,_,$(sub
 -include dv/fec/mutants/mutants.mk
 -include dv/fec/murphi/murphi.mk
 
-FEC_TEST_STEPS   += fec-test-lock fec-test-gearbox fec-unit-deskew fec-test-system
 FEC_FORMAL_STEPS += fec-formal-gearbox
 
 # $(call FEC_SEQUENCE,NAME,STEPS): runs the steps one after another, each
@@ -135,12 +205,6 @@ FEC_SEQUENCE = status=0; \
                if [ -z "$(strip $(2))" ]; then echo "error: no FEC $(1) to run" >&2; status=1; fi; \
                exit $$status
 
-# The data and results of an earlier run go first, so that the coverage
-# step reads this run alone
-fec-test:
-	@rm -rf $(FEC_COVER_DATA) $(FEC_STEP_DIR); mkdir -p $(FEC_COVER_DATA)
-	@$(call FEC_SEQUENCE,tests,$(FEC_TEST_STEPS))
-
 fec-coverage:
 	@$(call FEC_SEQUENCE,coverage,$(FEC_COVERAGE_STEPS))
 
@@ -152,3 +216,64 @@ fec-mutants:
 
 fec-model:
 	@$(call FEC_SEQUENCE,models,$(FEC_MODEL_STEPS))
+
+# ----------------------------------------------------------------------------
+# Test graph
+# ----------------------------------------------------------------------------
+# Every test step S of FEC_TEST_STEPS gives its own
+#   FEC_PREPARE_S  commands that drop its results of an earlier run
+#   FEC_BUILDS_S   its bench builds
+#   FEC_RUNS_S     its runs, each waiting for its own build
+#   S-summary      a target that fails unless every run of S passed
+# make S runs one step alone. make fec-test runs the builds and runs of every
+# step as jobs of one make -j graph, so that all of them share the job slots
+# and a run waits for its own build alone.
+FEC_TEST_STEPS := fec-test-top fec-test-unit fec-test-regs fec-test-smoke fec-test-lock \
+                  fec-test-gearbox fec-unit-deskew fec-test-system
+
+FEC_MAKE = $(MAKE) --no-print-directory -f $(FEC_MAKEFILE)
+
+# $(call FEC_GRAPH,TARGETS,SUMMARIES): makes the targets with at most JOBS
+# jobs, then every summary, and fails when any of them fails
+FEC_GRAPH = $(FEC_MAKE) -k -j $(JOBS) $(1); \
+            status=$$?; \
+            $(FEC_MAKE) -k $(2) && exit $$status
+
+# The builds start first, those of the steps with the most runs first, then
+# the system runs, the longest of all, and the longest top-level runs, so
+# that none of them is left to end alone.
+FEC_BUILD_ORDER := fec-test-unit fec-test-top fec-test-smoke fec-unit-deskew fec-test-regs \
+                   fec-test-lock fec-test-gearbox
+
+fec_unique = $(if $(1),$(firstword $(1)) $(call fec_unique,$(filter-out $(firstword $(1)),$(1))))
+
+FEC_TEST_ORDER := $(call fec_unique,$(foreach step,$(FEC_BUILD_ORDER) $(FEC_TEST_STEPS),$(FEC_BUILDS_$(step))) \
+                    $(FEC_SYSTEM_UNKNOWN_TARGETS) $(FEC_SYSTEM_SIM_TARGETS) $(FEC_LONG_RUNS) \
+                    $(foreach step,$(FEC_TEST_STEPS),$(FEC_RUNS_$(step))))
+
+.PHONY: fec-test-graph $(FEC_TEST_STEPS)
+
+fec-test-graph: $(FEC_TEST_ORDER)
+
+# In the graph every build and run waits for the C libraries that some of
+# them link. Make queues each job that it finds ready in the order found, so
+# otherwise the builds and runs that need no library would be queued while
+# the libraries compile, and the builds that link them would start last.
+FEC_TEST_LIBRARIES := $(FEC_MODEL_LIB) $(FEC_UNIT_REF_LIB) $(FEC_SYSTEM_FILES)
+
+ifneq ($(filter fec-test-graph,$(MAKECMDGOALS)),)
+$(filter-out $(FEC_TEST_LIBRARIES),$(FEC_TEST_ORDER)): | $(FEC_TEST_LIBRARIES)
+endif
+
+# The system step keeps a recipe of its own, so that it also runs from
+# system.mk alone
+$(filter-out fec-test-system,$(FEC_TEST_STEPS)):
+	@$(FEC_PREPARE_$@)
+	@$(call FEC_GRAPH,$(FEC_BUILDS_$@) $(FEC_RUNS_$@),$@-summary)
+
+# The data and results of an earlier run go first, so that the coverage
+# step reads this run alone
+fec-test:
+	@rm -rf $(FEC_COVER_DATA) $(FEC_STEP_DIR); mkdir -p $(FEC_COVER_DATA)
+	@$(foreach step,$(FEC_TEST_STEPS),$(FEC_PREPARE_$(step));) true
+	@$(call FEC_GRAPH,fec-test-graph,$(addsuffix -summary,$(FEC_TEST_STEPS)))

@@ -15,14 +15,7 @@ FEC_UNIT_DIR     := build/fec/unit_decoder
 FEC_UNIT_RESULTS := $(FEC_UNIT_DIR)/results
 FEC_UNIT_LOGS    := $(FEC_UNIT_DIR)/logs
 FEC_UNIT_STAMPS  := $(FEC_UNIT_DIR)/stamps
-FEC_UNIT_JOBS    ?= $(or $(JOBS),2)
-
-# The two builds run side by side and share the jobs. The code that runs once
-# at start is compiled without optimization, which takes about 40% off each
-# build and nothing measurable off a run.
-FEC_UNIT_BUILD_JOBS = $(shell echo $$(( ($(FEC_UNIT_JOBS) + 1) / 2 )))
-FEC_UNIT_OPT       := -O1
-FEC_UNIT_OPT_SLOW  := -O0
+FEC_UNIT_OPT     := -O1
 
 # ----------------------------------------------------------------------------
 # Runs
@@ -60,14 +53,13 @@ fec_unit_build  = $(FEC_UNIT_DIR)/lanes$(1)
 fec_unit_binary = $(call fec_unit_build,$(1))/Vtb_fec_decoder
 fec_unit_stamp  = $(FEC_UNIT_STAMPS)/lanes$(1).built
 
-FEC_UNIT_VERILATOR = $(VERILATOR) --binary --timing --assert -j $(FEC_UNIT_BUILD_JOBS) \
+FEC_UNIT_VERILATOR = $(VERILATOR) --binary --timing --assert \
                      -Wno-fatal --x-assign unique --x-initial unique \
                      $(call FEC_COVER_OPTS,fec_unit_lanes$(1)) \
                      +define+FR_FEC_LANES=$(1) --top-module tb_fec_decoder \
                      -Mdir $(call fec_unit_build,$(1)) -o Vtb_fec_decoder \
                      -f $(FEC_UNIT_LIST) $(abspath $(FEC_UNIT_REF_LIB)) \
-                     -MAKEFLAGS OPT_FAST=$(FEC_UNIT_OPT) -MAKEFLAGS OPT_GLOBAL=$(FEC_UNIT_OPT) \
-                     -MAKEFLAGS OPT_SLOW=$(FEC_UNIT_OPT_SLOW)
+                     $(call FEC_UNIT_BUILD,$(FEC_UNIT_OPT))
 
 # A failed build leaves no binary, so its runs fail too
 $(FEC_UNIT_STAMPS)/lanes%.built: $(FEC_UNIT_REF_LIB)
@@ -84,23 +76,8 @@ $(FEC_UNIT_STAMPS)/lanes%.built: $(FEC_UNIT_REF_LIB)
 # ----------------------------------------------------------------------------
 # Recorded runs
 # ----------------------------------------------------------------------------
-# record LABEL LINE COMMAND..: runs the command into its own log and appends
-# the label and its result to the results file. A run passes when the command
-# exits 0 and a line of its log begins with LINE.
-FEC_UNIT_RECORD = record() { \
-                    label=$$1; line=$$2; shift 2; \
-                    log=$(FEC_UNIT_LOGS)/$$(echo $$label | tr '/:' '__').log; \
-                    start=$$(date +%s); \
-                    if "$$@" > $$log 2>&1 && \
-                       awk -v line="$$line" 'index($$0, line) == 1 { found = 1 } \
-                                             END { exit !found }' $$log; then \
-                      result=pass; \
-                    else \
-                      result=fail; \
-                    fi; \
-                    echo "$$label $$result" >> $(FEC_UNIT_RESULTS); \
-                    printf '  %-40s %-4s %5d s\n' "$$label" $$result $$(( $$(date +%s) - start )); \
-                  }
+# The receiver's recorder, with the results and logs of this step
+FEC_UNIT_RECORD = $(call RECORDER,$(FEC_UNIT_RESULTS),$(FEC_UNIT_LOGS))
 
 fec_unit_test = $(firstword $(subst :, ,$(1)))
 fec_unit_seed = $(lastword $(subst :, ,$(1)))
@@ -131,21 +108,13 @@ $(eval $(call FEC_UNIT_RULE,fec_unit/sim/$(FEC_UNIT_SIM_RUN),,\
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-FEC_TEST_STEPS += fec-test-unit
+.PHONY: fec-test-unit-summary $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
 
-.PHONY: fec-test-unit fec-test-unit-runs fec-test-unit-summary \
-        $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
-
-fec-test-unit:
-	@rm -rf $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA)/fec_unit_*.dat
-	@mkdir -p $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA); : > $(FEC_UNIT_RESULTS)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j $(FEC_UNIT_JOBS) \
-	  fec-test-unit-runs; \
-	status=$$?; \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) fec-test-unit-summary && exit $$status
-
-fec-test-unit-runs: $(foreach size,$(FEC_UNIT_SIZES),$(call fec_unit_stamp,$(size))) \
-                    $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
+FEC_PREPARE_fec-test-unit = rm -rf $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA)/fec_unit_*.dat; \
+                            mkdir -p $(FEC_UNIT_LOGS) $(FEC_UNIT_STAMPS) $(FEC_COVER_DATA); \
+                            : > $(FEC_UNIT_RESULTS)
+FEC_BUILDS_fec-test-unit := $(foreach size,$(FEC_UNIT_SIZES),$(call fec_unit_stamp,$(size)))
+FEC_RUNS_fec-test-unit   := $(addprefix fec-unit-run/,$(subst :,.,$(FEC_UNIT_LABELS)))
 
 # A run that left no result fails, and so does an empty list
 fec-test-unit-summary:
@@ -153,7 +122,7 @@ fec-test-unit-summary:
 	for label in $(FEC_UNIT_LABELS); do \
 	  if ! grep -q "^$$label " $(FEC_UNIT_RESULTS); then echo "FAILED: $$label (no result)"; failed=$$((failed + 1)); fi; \
 	done; \
-	while read label result; do \
+	while read label result seconds; do \
 	  if [ $$result = pass ]; then passed=$$((passed + 1)); \
 	  else echo "FAILED: $$label"; failed=$$((failed + 1)); fi; \
 	done < $(FEC_UNIT_RESULTS); \
