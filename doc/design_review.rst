@@ -455,8 +455,10 @@ the C model.
        (``SKEW_WORDS + 1``) and ``fec_skew_period`` (more than a marker
        period), the last two never aligning, each at four ``AM_PERIOD``
        values from ``AM_PERIOD_MIN`` over its eight seeds at four lanes,
-       ``fec_skew_near_marker`` (a tag that meets the next marker's) and
-       ``fec_uncorrectable_run``, ``tb_deskew`` (skews 0 to ``SKEW_WORDS``,
+       ``fec_skew_near_marker`` (a tag that meets the next marker's),
+       ``fec_skew_16_periods`` (a lane 16 marker periods behind within
+       ``SKEW_WORDS``, aligned on equal counts and ended by the uncorrectable
+       run, at four and two lanes) and ``fec_uncorrectable_run``, ``tb_deskew`` (skews 0 to ``SKEW_WORDS``,
        skew of ``SKEW_WORDS + 1``, count mismatch), and the protocol models
        of ``make fec-model``, which runs outside CI
    * - F4
@@ -470,9 +472,12 @@ the C model.
        every word of a pair with pairs inside, ``tb_gearbox`` (an end of
        alignment after every word index), ``tb_deskew`` (``RESTART`` one
        clock before, with and after a tag, an unlock and the end of an
-       uncorrectable run), and ``tb_fec_decoder`` ``discard`` (a pair cut
-       after each word in turn) and ``reset``. No top-level test places an
-       alignment loss at each word of a pair
+       uncorrectable run, and RESTART one clock before, with and after an
+       overflow), ``tb_fec_decoder`` ``discard`` (a pair cut after each word
+       in turn) and ``reset``, ``fec_align_loss_words`` (an end of alignment
+       by a bit slip or an unlock at every word of the pair being gathered,
+       at four and two lanes), and ``fec_system_events`` (``RESTART`` while
+       aligned under traffic in the system test)
    * - F5
      - A bit slip is found only after ``MARKER.LOSS`` markers, so up to 57
        pairs are decoded from a slipped lane
@@ -512,7 +517,8 @@ fec-model``, and the names in quotes are their error messages and covers.
      - A tag within 30 clocks of the word that completes its marker's window
        (section 5.2)
      - ``tb_lock`` (every tag at ``LOCK_TAG_LATENCY`` edges against its
-       reference), ``fec_lock_latency`` (``ALIGNED`` within 31 edges of the
+       reference), ``tb_deskew`` tags at the 30-clock limit (aligned, every
+       word once and in order) and one clock over it, ``fec_lock_latency`` (``ALIGNED`` within 31 edges of the
        last marker check, every lane in search within the limit after a
        ``RESTART``), and ``align_pipeline`` ("aligned on different markers")
    * - P2
@@ -542,8 +548,9 @@ fec-model``, and the names in quotes are their error messages and covers.
        from its read pointer, and it ends alignment (section 5.4)
      - ``fec_fifo_bound`` (stalls that keep every lane within
        ``SKEW_WORDS``, no alignment loss), ``fec_fifo_overflow`` (one-word
-       gaps on the last lane until the overflow), ``fec_overflow``,
-       ``tb_deskew`` overflow and realignment, and ``align_pipeline``
+       gaps on the last lane until the overflow), both also at two lanes,
+       ``fec_overflow``, ``tb_deskew`` overflow and realignment and
+       ``RESTART`` against the overflowing write, and ``align_pipeline``
        ("write overtakes the read pointer")
    * - P5
      - When the last lane to lock leads the others, its first tag comes a

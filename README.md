@@ -8,6 +8,17 @@ hands 128 decoded symbols a clock to the FEC.
 A baud-rate clock recovery loop steers the AFE's phase interpolator, and a slip
 stage absorbs the symbol gained or lost when the code wraps. The block is written in SystemVerilog for ASAP7 and is checked symbol for
 symbol against a fixed-point C model.
+The repository also holds the FEC decoder that sits behind four such lanes
+(section FEC decoder below).
+
+## Releases
+
+The releases of the repository are given in the following table.
+
+| Release | Contents |
+|---|---|
+| 1.0 | The receiver: ingress with the slip stage, FFE, DFE, MLSE, clock recovery, adaptation, decode, monitor, eye histogram and registers, bit-exact against the fixed-point model, with its targets measured, 100% line and branch coverage, proofs, 32 mutants and the 16-symbol layout |
+| 2.0 | Adds the FEC decoder: marker lock, deskew with the alignment controller, gearbox, RS(544,514) decoding of two interleaved codewords, correction and statistics, with its C model, top-level, unit and system tests, coverage, proofs, alignment protocol models, 30 mutants, and the two-lane layout with its equivalence and netlist tests. The receiver gained the loop's hold across a line-code switch (`SWITCH_HOLD`) and a retimed frequency sum, and keeps its size |
 
 ```
                  +--------------------------------------------------------------------+
@@ -60,13 +71,13 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, and on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`) |
-| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, then the FEC decoder's steps (`fec-test`, section FEC decoder below) |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, after the FEC decoder's steps (`fec-test`, section FEC decoder below) |
 | `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
-| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, then the FEC decoder's proofs (`fec-formal`) |
-| `mutants` | 32 planted one-line RTL faults on copies of `rtl/`, 30 shared among the units by size and 2 kept from the first draw, each against its quickest test or an equivalence proof (`doc/mutants.rst`), then the FEC decoder's 30 (`fec-mutants`, `doc/fec_mutants.rst`) |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, after the FEC decoder's proofs (`fec-formal`) |
+| `mutants` | 32 planted one-line RTL faults on copies of `rtl/`, 30 shared among the units by size and 2 kept from the first draw, each against its quickest test or an equivalence proof (`doc/mutants.rst`), after the FEC decoder's 30 (`fec-mutants`, `doc/fec_mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
-| `pnr` | The 16-symbol build, whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of the synthesized netlist in the simulator (outside CI) |
+| `pnr` | The receiver's 16-symbol build and the FEC decoder's two-lane build, each whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of each synthesized netlist in the simulator (outside CI) |
 
 The receiver's RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`, and
 the FEC decoder's in `rtl/fr_fec_top_4.f` and `rtl/fr_fec_top_2.f`. The C model and
@@ -223,7 +234,7 @@ Each figure below names the make target that measured it.
 | Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
 | Gearbox delivers every unit once and in order | Proved by k-induction (depth 2) at 2 lanes, with a cover task | `make formal` (`fec-formal-gearbox`) |
 | Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
-| Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make model` (`fec-model-murphi`, outside CI) |
+| Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make fec-model` (outside CI) |
 | FEC line and branch coverage, merged over the Verilator runs of `make fec-test` (the two-lane top level and every FEC unit testbench at both lane counts) | 1,080 of 1,080 lines and 350 of 350 branches (100.0%) in every `rtl/fr_fec_*.sv` file after the exclusions of `dv/fec/cover/exclusions`, and 6 of 6 cover points hit | `make coverage` (`fec-coverage`) |
 | FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 110 s on two cores (with the FEC decoder's share below) | `make mutants` (`fec-mutants`) |
 | The FEC decoder's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache) | Passed in 29 min 54 s (target 35 minutes), while the whole CI ran on the other six cores. The top-level runs took 799 s of run time, the mutant step 110 s and the proofs under a minute | `make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2` |
