@@ -986,12 +986,12 @@ gives what each test sets up and checks besides.
        alignment on the tags on their way
    * - ``fec_fifo_bound``
      - 1, 2
-     - None
+     - 1
      - The last lane exactly ``SKEW_WORDS`` behind, stalls that keep every
        lane within ``SKEW_WORDS``, no alignment loss
    * - ``fec_fifo_overflow``
      - 1, 2
-     - None
+     - 1
      - One-word gaps on the last lane, ``SKEW_WORDS`` behind, until the
        first FIFO overflows, one alignment loss
    * - ``fec_attempt_restart``
@@ -1010,6 +1010,25 @@ gives what each test sets up and checks besides.
      - ``STATUS.ALIGNED`` read every other edge around an alignment, and
        every lane shown in search once the tag latency limit has passed
        after a ``RESTART``
+   * - ``fec_count_edge``
+     - 1, 2
+     - 1
+     - Bad markers, lock losses and slips on one lane, each with a snapshot
+       landing one edge before, at and one edge after its count's edge
+       (``A + 5`` to ``A + 7``), every counter against the model
+   * - ``fec_skew_16_periods``
+     - 1, 2
+     - 1
+     - One lane 16 marker periods behind, within ``SKEW_WORDS``, at
+       ``AM_PERIOD_MIN``: aligned on markers 16 instances apart, every pair
+       uncorrectable, ended by the uncorrectable run, then no end with the
+       run turned off
+   * - ``fec_align_loss_words``
+     - 1, 2
+     - 1
+     - Ends of alignment by a bit slip (odd seeds) or an unlock (even seeds)
+       at every word of the pair being gathered in turn, with whole pairs
+       inside, one alignment loss each and realignment
 
 10.3 Unit testbenches
 ---------------------
@@ -1070,12 +1089,18 @@ part of ``make fec-test``.
      - Seeds
      - Stimulus and check
    * - ``fec_system``
-     - 1, 2
+     - 1
      - ``RESTART`` before any lane word, every output word against the pair
        sent and the model's decoding of the pair received
    * - ``fec_system``, unknown start
      - 1
      - As above, with every register of the five blocks started unknown
+   * - ``fec_system_events``
+     - 2
+     - As ``fec_system``, then while aligned markers corrupted within
+       ``MARKER.TOLERANCE`` and beyond it, single-lane bursts of 300 to 320
+       bits, and a ``RESTART`` while a pair is presented, with the counters
+       against the model
    * - ``fec_system_late``
      - 1
      - The marker period taken only at a ``RESTART`` after every lane is in
@@ -1168,6 +1193,13 @@ within its guard windows.
      - No alignment loss
      - ``tb_deskew`` restart at an unlock and restart at a run end (one clock
        before, same clock, one clock after)
+   * - ``RESTART`` and a FIFO overflow in the same clock (8.3, 5.4)
+     - No alignment loss, one end
+     - ``tb_deskew`` restart at an overflow (one clock before, same clock,
+       one clock after)
+   * - A lane event's count against a snapshot (7, 9)
+     - The count lands at ``A + 6``
+     - ``fec_count_edge``
    * - ``DP_RESET`` and ``RESTART`` in one ``CTRL`` write (8.3)
      - The datapath is in reset and the settings are taken at its release
      - ``tb_fec_regs`` datapath reset written with ``RESTART``
