@@ -867,7 +867,8 @@ gives what each test sets up and checks besides.
    * - ``fec_counters``
      - 1 to 8
      - None
-     - Snapshots and clears at random under symbol errors and bad markers
+     - Snapshots and clears at random under symbol errors and bad markers,
+       every counter read queued back to back after its snapshot
    * - ``fec_count_timing``
      - 1 to 8
      - None
