@@ -90,8 +90,9 @@ $(FEC_SYSTEM_FILES): $(FEC_SYSTEM_RX) $(FEC_SYSTEM_FEC)
 # simulator, no line of a failed assertion or error. fec_system takes
 # the marker period at a RESTART before any lane word, and fec_system_late
 # only at the RESTART after the receivers have locked, with every lane in
-# confirm on the reset period. fec_system_errors
-# injects symbol errors on both sides of the correction limit and puts one
+# confirm on the reset period. fec_system_events adds, once aligned, markers
+# corrupted within and beyond the tolerance, single-lane bursts and a RESTART
+# while a pair is presented. fec_system_errors injects symbol errors on both sides of the correction limit and puts one
 # lane near the top of the skew window. fec_system_fast runs one lane at
 # +200 ppm, where every backward slip loses a symbol.
 FEC_SYSTEM_TESTS ?= fec_system:1 fec_system_events:2 fec_system_late:1 fec_system_errors:3 \
