@@ -10,11 +10,10 @@ DESKEW_SEEDS        ?= 1 2 3
 DESKEW_UNIT_SOURCES := $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(DESKEW_UNIT_LIST))
 DESKEW_UNIT_LABELS  := $(foreach seed,$(DESKEW_SEEDS),unit/deskew:$(seed))
 
-# The bench's initial block becomes one coroutine of about 180,000 lines of
-# C++. Compiled without optimization, the bench builds in about 140 s of
-# processor time instead of 490 s at -O1 and 570 s at -Og, and a run takes
-# about 15 s instead of 2 s.
-DESKEW_OPT          := -O0
+# The bench's clock task runs in one process, so its build is small. At -O1
+# it takes about 48 s of processor time against 41 s at -O0, and a run about
+# 2 s against 16 s.
+DESKEW_OPT          := -O1
 
 .PHONY: fec-unit-deskew-summary
 

@@ -248,14 +248,13 @@ Each figure below names the make target that measured it.
 | FEC mutants 1 and 12 | Waived | Both change a pipeline value (a mark kept at a return to search, one count word after reset) that every path to an output overwrites before it is read, by argument. Not proved by a tool |
 | FEC mutant tests | Weakness | The FEC mutants run their tests in the simulator in four states, not in Verilator from a random start state, and `sim/deskew4:1` is not itself a run of `make fec-test` |
 | FEC proofs of mutants | Weakness | A failing lock-step proof can end as an error of the proof tool instead of a failure with a trace. It is never counted as a pass. The proofs of mutants 2 and 13 are k-induction at depth 4 (13 with invariants added to its harness), so a fault that first shows more than 4 steps after reset ends as an undecided proof, also never a pass, rather than as a trace. The proofs assume that two unreset flops of one copy with the same input start equal |
-| Alignment tests at the tag limit | Weakness | No test drives tags at the 30-clock limit, because the lock's tag latency is fixed (6 to 7 clocks seen). The model's guard for status and overflow checks is 24 clocks, below that limit, and exact-edge rules are checked only in the unit benches |
-| Skew near 16 marker periods | Not tested | The behaviour stated in section 10 of the specification for a skew within `SKEW_WORDS` of 16 marker periods (about 3,300 clocks) is not run, for its length. The two-lane bench does not run the two FIFO tests |
-| RESTART against an overflow | Not tested | RESTART and a FIFO overflow in the same clock are not placed at an exact edge, because the bench cannot predict the overflow clock |
-| System test coverage of the line | Weakness | Errors are injected only as random symbol errors per codeword (no bursts, marker errors or line slips), the skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
-| Lane event count latency | Weakness | Section 7 of the specification says a lane event's count lands within four clocks of the event, and the model allows that much. A probe that took a snapshot a set number of clocks after a bad marker was checked read `CNT_MISMATCH` still 0 at 5 and 6 clocks and 1 at 7, at 4 and 2 lanes, so the count lands 6 clocks after the check. A top-level run with the counter reads of `fec_counters` queued back to back met this window on seed 4 and failed. The tests as kept read the counters one transfer at a time and never land a snapshot in the window. Whether the specification or the lock changes is open, and no directed test of the count edge exists |
-| System test restart while aligned | Not tested | Every system run sends its `RESTART` while the decoder is unaligned (`STATUS` reads 0 at every one), so the bench's wait for the gap after a pair before a `RESTART` under alignment is never taken. A restart under aligned traffic is run at the top level (`fec_restart`) |
-| Eight-core CI time | Not measured | The whole CI, which aims at half an hour on eight cores, was not timed on eight idle cores. The last clean-clone run of `.ci/run` passed in 51 min 1 s on six cores of this machine (`taskset -c 2-7`), while the FEC decoder's two-core measurement ran on the other two and other builds shared two of the six |
-| FEC timing margin | Weakness | `make fec-synth` keeps 129 ps at every register endpoint and 52 ps in the layout estimate of the whole design, but paths from registers to the ports of the repeated units show -13 to +33 ps against the synthesis tool's port budgets. The FEC decoder is not laid out, so the figure that counts is not known |
+| Tags at the latency limit | Weakness | Tags at the 30-clock limit and one clock over it are driven only in the deskew unit bench, because the lock's tag latency at the top level is fixed. Over the limit the specification fixes only the attempt, so the bench checks that and reports the words, and it turns the deskew's own assertions off for that case because `a_start_fill_nonzero` fires there |
+| Lane events against a restart | Not tested | A bad marker, lock loss or slip whose count is still on its way (between `A` and `A + 6`) when `RESTART` or a datapath reset reaches the lock is counted by the model. The specification does not say whether it lands, and no test meets it at an exact edge. `fec_count_edge` runs with lanes at full rate only |
+| Skew error and alignment loss count edges | Weakness | The specification gives no latency for `CNT_SKEW_ERR` and `CNT_ALIGN_LOSS`, so the model accepts each within 28 edges of its cause |
+| End of alignment after a lane event | Weakness | `fec_align_loss_words` requires one fixed delay from a lane's bad marker to the end of alignment (6 edges seen at every end), which the specification bounds only by the tag latency limit |
+| Overflow edge in the model | Weakness | The model counts each FIFO as the deskew does (section 5.4 of the specification), but it ends the alignment within its guard window of the overflow, not at the exact edge. The exact edge is checked in the deskew unit bench. Its status query of held words still reports the count before that change, and is used only to place valid gaps |
+| System test coverage of the line | Weakness | The system test injects random symbol errors, single-lane bursts and corrupted markers within and beyond `MARKER.TOLERANCE` (seed 2 only), but no line slips, no run of bad markers up to `MARKER.LOSS` and no bad, good, bad sequence. Its skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
-| FEC layout | Not run | The FEC decoder is synthesized but not laid out, and its netlist is not checked for equivalence |
+| FEC layout size | Weakness | The four-lane build (583,231 cells) is synthesized and timed but not laid out. The two-lane build is laid out whole, and its hold slack at the fast corner is 14.4 ps, at the write data of a deskew FIFO macro |
+| FEC netlist tests | Weakness | The synthesized two-lane netlist runs one top-level test on one seed (`fec_random_errors:1`) and the reset test. The routed netlist is checked by equivalence only. The equivalence check runs with its control rule off, because of the datapath reset synchronizer, and a data bit stuck deep in the pipeline, planted in a copy of the netlist, gave no answer within 16 minutes (a missed answer fails the target) |
