@@ -4,12 +4,14 @@
 # eqcheck of a netlist against the RTL
 # ============================================================================
 #
-# equiv.sh WORK_DIR FILE_LIST NETLIST STAGES_DIR THREADS WALL_SECONDS LIBERTY..
+# equiv.sh TOP WORK_DIR FILE_LIST NETLIST STAGES_DIR THREADS WALL_SECONDS LIBERTY..
 #
 # Only exit 0 of eqcheck counts as proved, so its code is passed on as it is.
 
 set -u -o pipefail
 
+top=$1
+shift
 work=$1
 file_list=$2
 netlist=$3
@@ -19,7 +21,25 @@ wall=$6
 shift 6
 libraries=("$@")
 
+for input in "$file_list" "$netlist" "$stages"; do
+  if [ ! -e "$input" ]; then
+    echo "equiv: $input is missing" >&2
+    exit 4
+  fi
+done
+
 mkdir -p "$work"
+
+# ----------------------------------------------------------------------------
+# Inputs
+# ----------------------------------------------------------------------------
+# eqcheck reads the netlist only from a folder below the one it runs in, and
+# refuses one in that folder itself, so the netlist and the stages are copied
+# below the work folder, which lies below the one of the make call.
+rm -rf "$work/design"
+mkdir -p "$work/design"
+cp "$netlist" "$work/design/netlist.v"
+cp -r "$stages" "$work/design/stages"
 
 # ----------------------------------------------------------------------------
 # Reference
@@ -29,7 +49,7 @@ for library in "${libraries[@]}"; do
   lib_options+=(--lib "$library")
 done
 
-if ! gatesyn ref --top fr_top "${lib_options[@]}" -o "$work/ref.v" \
+if ! gatesyn ref --top $top "${lib_options[@]}" -o "$work/ref.v" \
     --findings "$work/findings.txt" -f "$file_list" > "$work/ref.log" 2>&1; then
   tail -20 "$work/ref.log"
   exit 5
@@ -43,9 +63,11 @@ fi
 # the rule is turned off. Pulses on clocks and clears then go unchecked.
 #
 # Both designs start from two clocks of reset, and an x of the reference may
-# take any value. The only x is the read of the word delay's 52-row flop array
-# past its last row, which the reset row pointer never reaches. Without these
-# the check relates no registers and ends without an answer.
+# take any value. In the receiver the only x is the read of the word delay's
+# 52-row flop array past its last row, which the reset row pointer never
+# reaches. In the FEC decoder the five x are the defaults of priority selects
+# whose output a later select overrides whenever no select input is high.
+# Without these the check relates no registers and ends without an answer.
 quoted=()
 for library in "${libraries[@]}"; do
   quoted+=("'$library'")
@@ -55,9 +77,9 @@ liberty_list=$(IFS=,; echo "${quoted[*]}")
 cat > "$work/job.yaml" << EOF
 input_paths:
   - ['$work/ref.v', '$work/ref.v.boxes']
-  - ['$netlist', '$work/ref.v.boxes']
-verilog_design1_top: 'fr_top'
-verilog_design2_top: 'fr_top'
+  - ['$work/design/netlist.v', '$work/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$liberty_list]
 mode: replace
 golden_x: dont_care
@@ -65,7 +87,7 @@ coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}
 reset_cycles: 2
-hints: ['$stages']
+hints: ['$work/design/stages']
 control_rule: off
 threads: $threads
 budget_wall_s: $wall

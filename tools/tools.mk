@@ -40,11 +40,11 @@ PNR = env OPENROAD_EXE=$$(command -v laypnr) TMPDIR=/tmp \
 # ----------------------------------------------------------------------------
 # Equivalence check
 # ----------------------------------------------------------------------------
-# $(call EQUIV,WORK_DIR,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES)
+# $(call EQUIV,TOP,WORK_DIR,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES)
 # Writes the reference of the RTL and proves the netlist against it, guided by
 # the inner stages of synthesis. Only exit 0 is a proof.
 EQUIV_WALL ?= 3600
-EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4) $(JOBS) $(EQUIV_WALL) $(5)
+EQUIV = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(JOBS) $(EQUIV_WALL) $(6)
 
 # ----------------------------------------------------------------------------
 # Simulator
@@ -100,10 +100,3 @@ tool-versions:
 	@for program in $(TOOL_PROGRAMS); do \
 	  $$program --version 2>&1 | head -1; \
 	done
-
-# ----------------------------------------------------------------------------
-# Equivalence check of the FEC decoder
-# ----------------------------------------------------------------------------
-# $(call EQUIV_FEC,WORK_DIR,FILE_LIST,NETLIST,STAGES_DIR,LIBERTY_FILES)
-# As EQUIV, for fr_fec_top. Only exit 0 is a proof.
-EQUIV_FEC = tools/equiv_fec.sh $(1) $(2) $(3) $(4) $(JOBS) $(EQUIV_WALL) $(5)
