@@ -684,7 +684,7 @@ pnr-equiv: pnr-layout
 	@status=0; \
 	for netlist in synth:$(PNR_NETLIST) routed:$(ROUTED_NETLIST); do \
 	  name=$${netlist%%:*}; file=$${netlist#*:}; \
-	  if $(call EQUIV,$(EQUIV_DIR)/$$name,$(call RTL_LIST,$(PNR_SIZE)),$$file,$(PNR_STAGES),$(SLOW_LIBERTY)) \
+	  if $(call EQUIV,$(TOP),$(EQUIV_DIR)/$$name,$(call RTL_LIST,$(PNR_SIZE)),$$file,$(PNR_STAGES),$(SLOW_LIBERTY)) \
 	      > $(EQUIV_DIR)/$$name.log 2>&1; then \
 	    echo "  equivalence $$name: pass"; \
 	  else \

@@ -33,7 +33,7 @@ fec-pnr-equiv: fec-pnr-layout
 	for netlist in synth:$(FEC_PNR_NETLIST) routed:$(FEC_ROUTED_NETLIST); do \
 	  name=$${netlist%%:*}; file=$${netlist#*:}; \
 	  start=$$(date +%s); \
-	  if $(call EQUIV_FEC,$(FEC_EQUIV_DIR)/$$name,$(FEC_NETLIST_RTL),$$file,$(FEC_PNR_STAGES),$(SLOW_LIBERTY)) \
+	  if $(call EQUIV,$(FEC_PNR_TOP),$(FEC_EQUIV_DIR)/$$name,$(FEC_NETLIST_RTL),$$file,$(FEC_PNR_STAGES),$(SLOW_LIBERTY)) \
 	      > $(FEC_EQUIV_DIR)/$$name.log 2>&1; then \
 	    echo "  fec equivalence $$name: pass, $$(( $$(date +%s) - start )) s"; \
 	  else \
