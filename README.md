@@ -224,11 +224,16 @@ Each figure below names the make target that measured it.
 | Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
 | Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
 | Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
-| Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | 3 of 3 runs pass: every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run. The same run also passes with every register of the five blocks started unknown | `make test` (`fec-test-system`) |
+| Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | Every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run. The same run also passes with every register of the five blocks started unknown | `make test` (`fec_system`) |
+| The same chain with, once aligned, markers corrupted within `MARKER.TOLERANCE` (3 bits) and beyond it (4 bits, once and twice in a row), single-lane bursts of 300 to 320 bits, and a `RESTART` while a pair is presented | No mismatch counted within the tolerance and one for each marker beyond it, no lock or alignment lost, bursts of 15 + 15 symbols corrected and of 16 symbols flagged as the model decodes them, the pair being presented at the `RESTART` left in full and alignment found again within six marker periods | `make test` (`fec_system_events`) |
 | The same chain with 0 to 15 random symbol errors in every codeword, 16 to 23 more in some, and one lane 1,312 to 1,376 symbols ahead | 74 codewords restored and 8 flagged uncorrectable beyond 15 symbols, none miscorrected, every counter and the histogram equal to the model, a skew of 88 clocks read | `make test` (`fec_system_errors`) |
 | One lane at +200 ppm, which loses a symbol at every backward slip (receiver known issue) | The lane never locks and the decoder stays unaligned for four marker periods with no output, every lost symbol accounted for and `CNT_SLIP_BWD` equal to the slips | `make test` (`fec_system_fast`) |
 | Alignment protocol findings at the top level (last lane to lock leads, stale tags at a restart, a tag meeting the next marker, the FIFO bound and its overflow, attempts dropped by a restart or an unlock, the alignment delay) | 8 tests, 22 runs at 4 and 2 lanes, pass against the model: one skew error and the next marker aligned, no stale alignment, an overflow at 31 one-word gaps and none at 30, each drop at its clock, `ALIGNED` read 6 to 7 edges after the last marker check | `make test` (`fec_late_leader` and the other seven) |
-| Requests that meet (section 8.3 of the specification) at exact edges in the unit benches | RESTART one clock before, with and after the first and last tag, an unlock and the end of an uncorrectable run; counts one edge before, at and after a snapshot with and without a clear; status reads against changes; all pass | `make test` (`fec-unit-deskew`, `fec-test-regs`) |
+| Requests that meet (section 8.3 of the specification) at exact edges in the unit benches | RESTART one clock before, with and after the first and last tag, an unlock, the end of an uncorrectable run and the write that overflows a FIFO; counts one edge before, at and after a snapshot with and without a clear; status reads against changes; all pass | `make test` (`fec-unit-deskew`, `fec-test-regs`) |
+| Tags at the 30-clock limit of section 5.2 of the specification, skews spread to `SKEW_WORDS`, in the deskew unit bench | Aligned at the last tag with every word once and in order from its marker, the leading FIFO holding 127 words from its tag. One clock over the limit it holds 128 and the leading lane is read 128 words past its marker, as section 5.5 predicts | `make test` (`fec-unit-deskew`) |
+| Lane event count latency (section 9 of the specification), a snapshot one edge before, at and one edge after the count of a bad marker, a lock loss and a slip, at 4 and 2 lanes | Every count lands exactly 6 edges after the lane word that completes the marker's window, and the counter reads of `fec_counters` queued back to back pass on 8 seeds | `make test` (`fec_count_edge`, `fec_counters`) |
+| A lane 16 marker periods behind, within `SKEW_WORDS`, at `AM_PERIOD_MIN` (section 10 of the specification) | Aligned on markers 16 instances apart, every pair flagged in both codewords, alignment ended by the uncorrectable run, and kept with the run turned off, at 4 and 2 lanes | `make test` (`fec_skew_16_periods`) |
+| Ends of alignment by a bit slip or an unlock at every word of the pair being gathered, with whole pairs inside | The pair being gathered discarded, whole pairs presented in full, one alignment loss each and alignment found again at every word position, at 4 and 2 lanes | `make test` (`fec_align_loss_words`) |
 | Design review case F1 (lambda of degree 1 below a register length of 2) | Uncorrectable, data passed as received | `make test` (`short_locator`, `fec_syndrome_degree`) |
 | Unit testbenches of the marker lock, gearbox, deskew, registers and core | All pass at 4 and 2 lanes, and one run of each in the simulator | `make test` (`fec-test-lock`, `fec-test-gearbox`, `fec-unit-deskew`, `fec-test-regs`, `fec-test-smoke`) |
 | Deskew delivers every lane word once and in order | Proved by k-induction (depth 4) at 2 lanes, 8-bit words, FIFO 8, with a cover task | `make formal` (`fec-formal-deskew`) |
@@ -239,6 +244,11 @@ Each figure below names the make target that measured it.
 | FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 110 s on two cores (with the FEC decoder's share below) | `make mutants` (`fec-mutants`) |
 | The FEC decoder's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache) | Passed in 29 min 54 s (target 35 minutes), while the whole CI ran on the other six cores. The top-level runs took 799 s of run time, the mutant step 110 s and the proofs under a minute | `make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2` |
 | Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
+| Synthesis at 2 lanes, same corner and clock | 309,088 cells and 19 register-file macros, worst register-endpoint slack 232 ps (`fr_fec_chien`), layout estimate -11 ps | `make pnr` (`fec-pnr-synth`) |
+| Layout of the two-lane build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, from the receiver's config and SDC | 343,340 cells (19 macros), 50,651 um2 of cells in a 95,624 um2 core (53.0%), every net routed, 0 router DRC violations, worst setup slack 600.7 ps at WC and 1,069.0 ps at BC, worst hold slack 38.1 ps at WC and 14.4 ps at BC, flow 8.8 min on six cores | `make pnr` (`fec-pnr-layout`) |
+| Equivalence of the synthesized and the routed two-lane netlists to the RTL | Both proved equal (exit 0) from reset, 211 s and 197 s | `make pnr` (`fec-pnr-equiv`) |
+| Synthesized two-lane netlist in the simulator from unknown state | `fec_random_errors:1` (91 pairs with up to 15 symbol errors a codeword, alignment and counters) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `fec_valid`, `fec_start`, `fec_marker`, `fec_uncorrectable`, `pready` and `pslverr` known at every edge from reset and reads all 39 registers twice with no unknown bit | `make pnr` (`fec-pnr-netlist`) |
+| The whole of `make pnr` (both blocks: synthesis, layout, checks, equivalence and netlist tests) | Passed in 26 min 15 s on six cores of this machine (`taskset -c 2-7`, `JOBS=6`, `PNR_CORES=6`) | `make pnr` |
 
 ### Known issues
 
