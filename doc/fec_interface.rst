@@ -255,7 +255,9 @@ succeeded.
 When an attempt succeeds the block is *aligned*. The read pointer of every
 lane is set to its tag's address and reading starts. A read takes one word
 from every lane in the same clock whenever every FIFO holds the word at its
-read pointer and the word after it. The aligned word of physical lane ``p``
+read pointer and the word after it. Here the read pointer is the first word of
+the window, and section 5.4 gives it as the FIFO counts it, one word later.
+The aligned word of physical lane ``p``
 is bits ``o_p`` to ``o_p + 255`` of the two words, where ``o_p`` is the bit
 offset of its tag, and it becomes the word of logical lane ``l_p``. The first
 aligned word of every lane therefore begins with its marker. Tags that arrive
