@@ -470,7 +470,8 @@ are listed in the following table.
        ``k mod LANES = l``, A and B
    * - ``CNT_MISMATCH[p]``
      - 32
-     - Bad markers at their expected place on physical lane ``p``
+     - Bad markers at their expected place on physical lane ``p``, a slip
+       included (it also counts one lock loss)
    * - ``CNT_LOCK_LOSS[p]``
      - 32
      - Returns to search from locked on physical lane ``p``
