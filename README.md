@@ -218,7 +218,7 @@ Each figure below names the make target that measured it.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level tests against the C model (transmit side, encoder, independent decoder, alignment, counters), 36 tests at 4 lanes (24 on 8 seeds, 12 on 2), 14 at 2 lanes and the saturation test on a narrowed 2-lane build | All 239 runs and the model's self-test pass | `make test` (`fec-test-top`) |
+| Top-level tests against the C model (transmit side, encoder, independent decoder, alignment, counters), 39 tests at 4 lanes (24 on 8 seeds, 15 on 2), 19 at 2 lanes and the saturation test on a narrowed 2-lane build | All 250 runs and the model's self-test pass | `make test` (`fec-test-top`) |
 | Random errors of 0 to 15 symbols a codeword | Every codeword corrected | `make test` (`fec_random_errors`) |
 | 16 to 40 symbol errors | Every decoded codeword re-encoded and checked against the distance rule, flagged uncorrectable otherwise | `make test` (`fec_many_errors`, and `count_high` of the decoder unit testbench) |
 | Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
