@@ -246,9 +246,9 @@ Each figure below names the make target that measured it.
 | Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 | Synthesis at 2 lanes, same corner and clock | 309,088 cells and 19 register-file macros, worst register-endpoint slack 232 ps (`fr_fec_chien`), layout estimate -11 ps | `make pnr` (`fec-pnr-synth`) |
 | Layout of the two-lane build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, from the receiver's config and SDC | 343,340 cells (19 macros), 50,651 um2 of cells in a 95,624 um2 core (53.0%), every net routed, 0 router DRC violations, worst setup slack 600.7 ps at WC and 1,069.0 ps at BC, worst hold slack 38.1 ps at WC and 14.4 ps at BC, flow 8.8 min on six cores | `make pnr` (`fec-pnr-layout`) |
-| Equivalence of the synthesized and the routed two-lane netlists to the RTL | Both proved equal (exit 0) from reset, 211 s and 197 s | `make pnr` (`fec-pnr-equiv`) |
+| Equivalence of the synthesized and the routed two-lane netlists to the RTL | Both proved equal (exit 0) from reset, 201 s and 197 s | `make pnr` (`fec-pnr-equiv`) |
 | Synthesized two-lane netlist in the simulator from unknown state | `fec_random_errors:1` (91 pairs with up to 15 symbol errors a codeword, alignment and counters) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `fec_valid`, `fec_start`, `fec_marker`, `fec_uncorrectable`, `pready` and `pslverr` known at every edge from reset and reads all 39 registers twice with no unknown bit | `make pnr` (`fec-pnr-netlist`) |
-| The whole of `make pnr` (both blocks: synthesis, layout, checks, equivalence and netlist tests) | Passed in 26 min 15 s on six cores of this machine (`taskset -c 2-7`, `JOBS=6`, `PNR_CORES=6`) | `make pnr` |
+| The whole of `make pnr` (both blocks: synthesis, layout, checks, equivalence and netlist tests) | Passed in 26 min 15 s on six cores of this machine (`taskset -c 2-7`, `JOBS=6`, `PNR_CORES=6`). Both blocks' equivalence checks were run again on the same netlists after the two shared one script, and passed | `make pnr` |
 
 ### Known issues
 
