@@ -3,6 +3,10 @@
 // Directed tests of the deskew with modelled marker locks
 // ============================================================================
 
+// The bench samples 0.1 ns after each edge, which needs a finer precision than
+// a simulator's default of 1 ns.
+`timescale 1ns / 1ps
+
 module tb_deskew;
   import fr_fec_pkg::*;
 
