@@ -129,7 +129,7 @@ Each figure below names the make target that measured it.
 | Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port | 194,545 cells (4 macros), 28,169 um2 of cells in a 53,817 um2 core (52.3%), every net routed, 0 router DRC violations, worst setup slack 736.2 ps at WC and 1,103.1 ps at BC, worst hold slack 51.8 ps at WC and 19.4 ps at BC, flow 3.9 min and the whole target 10 min on eight cores | `make pnr` |
 | Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset | `make pnr` |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` |
-| The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs), before the 16 line-code runs at 128 symbols were added | Passed in 57 min 20 s with 109 min of processor time, while other jobs ran on the machine (load average 7 to 13): lint 2 min 42 s, test 47 min 52 s (builds 14 min, runs 34 min), elaboration and coverage 10 s, proofs 2 min 13 s, mutants 4 min 25 s | `.ci/run` |
+| The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME), read from the phases of the whole two-core run (section FEC decoder, measured results) | 45 min 48 s (target 60 minutes): lint 3 min 0 s, test 36 min 59 s, elaboration and coverage 8 s, proofs 1 min 45 s, mutants 3 min 56 s | `.ci/run` |
 
 Per-unit synthesis figures are in `doc/implementation.rst`.
 
@@ -165,7 +165,6 @@ missed target and every known weakness, one line each.
 | Mutant 3 | Waived | It changes only the reset value of the MLSE sample line, which reaches only the starting metrics of block 0 in the first word after reset. That block's first step runs at the reset value of `a`, 0, so every state takes the same predecessor and no decision changes. Not proved equivalent, because a proof of `fr_mlse` at its smallest size is out of reach (the fault reaches every metric register of a block) |
 | Mutant 32 | Waived | It changes only the reset value of the MLSE line code that the first word reads at the first warm-up step of block 0, where every state starts with the same metric and `a` is 0, so no metric or decision changes. Not proved equivalent, for the reason given for mutant 3 |
 | Equivalence settings | Weakness | The equivalence check runs with its control rule off because of the datapath reset synchronizer, so glitches on clocks and clears are not checked. It starts from reset and takes the reference's unknown value for a read past the last row of the detector ring at 16 symbols as any value, which reset makes unreachable. A fault planted in a copy of the netlist ended as no proof after 43 minutes rather than as a counterexample |
-| CI time on two cores | Missed target | The receiver's share of a two-core run is to be at most 60 minutes. The best of two attempts took 57 min 20 s before the 16 line-code runs at 128 symbols joined, and those add about 5 min 20 s (40 s each in the simulator, two at a time), so the share is about 63 minutes. The remaining large items are the 15 s floor of a 128-symbol run in the simulator and the 684 s build of the 128-symbol MLSE unit testbench |
 
 ## FEC decoder
 
@@ -241,8 +240,9 @@ Each figure below names the make target that measured it.
 | Key equation engines in turn: no syndrome set lost, each key exactly `KES_LATENCY` later and in order | Proved by k-induction (depth 17, run at 28 and 24) at 4 and 2 lanes, with cover tasks | `make formal` (`fec-formal-kes`) |
 | Alignment protocol models (messages, and the read pipeline cycle by cycle) | Both pass with liveness and every cover: 1,105,408 and 412,408 states, 14 planted faults caught | `make fec-model` (outside CI) |
 | FEC line and branch coverage, merged over the Verilator runs of `make fec-test` (the two-lane top level and every FEC unit testbench at both lane counts) | 1,080 of 1,080 lines and 350 of 350 branches (100.0%) in every `rtl/fr_fec_*.sv` file after the exclusions of `dv/fec/cover/exclusions`, and 6 of 6 cover points hit | `make coverage` (`fec-coverage`) |
-| FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 110 s on two cores (with the FEC decoder's share below) | `make mutants` (`fec-mutants`) |
-| The FEC decoder's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache) | Passed in 29 min 54 s (target 35 minutes), while the whole CI ran on the other six cores. The top-level runs took 799 s of run time, the mutant step 110 s and the proofs under a minute | `make -k fec-lint fec-test fec-elab fec-coverage fec-formal fec-mutants JOBS=2` |
+| FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 85 s on two cores (with the FEC decoder's share below) | `make mutants` (`fec-mutants`) |
+| The FEC decoder's share of the whole two-core run below, read from its phases | 18 min 1 s (target 35 minutes): lint 20 s, test 15 min 26 s (251 top-level runs with 574 s of run time), elaboration and coverage 10 s, proofs 40 s, mutants 85 s | `.ci/run` |
+| The whole CI on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache, every other process kept on the other six cores) | 63 min 57 s. The run took 58 min 35 s up to the mutant step, where the FEC mutants failed on the deskew bench in the simulator (a time precision that the bench had not set, mended since). The mutant step of both blocks was then run again alone on the same two cores and passed in 5 min 22 s. The run was of an earlier commit than the present one, which differs from it in the deskew bench's build level and precision, the shared equivalence script and documents | `.ci/run`, `make -k mutants` |
 | Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 | Synthesis at 2 lanes, same corner and clock | 309,088 cells and 19 register-file macros, worst register-endpoint slack 232 ps (`fr_fec_chien`), layout estimate -11 ps | `make pnr` (`fec-pnr-synth`) |
 | Layout of the two-lane build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, from the receiver's config and SDC | 343,340 cells (19 macros), 50,651 um2 of cells in a 95,624 um2 core (53.0%), every net routed, 0 router DRC violations, worst setup slack 600.7 ps at WC and 1,069.0 ps at BC, worst hold slack 38.1 ps at WC and 14.4 ps at BC, flow 8.8 min on six cores | `make pnr` (`fec-pnr-layout`) |
