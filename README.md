@@ -243,6 +243,7 @@ Each figure below names the make target that measured it.
 | FEC mutation test, 30 planted one-line faults drawn once with `shuf` across the units by size, 15 control and 15 datapath | 24 killed by their tests, 4 proved equivalent and 2 waived as pipeline values that are overwritten before they are read, in 85 s on two cores (with the FEC decoder's share below) | `make mutants` (`fec-mutants`) |
 | The FEC decoder's share of the whole two-core run below, read from its phases | 18 min 1 s (target 35 minutes): lint 20 s, test 15 min 26 s (251 top-level runs with 574 s of run time), elaboration and coverage 10 s, proofs 40 s, mutants 85 s | `.ci/run` |
 | The whole CI on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache, every other process kept on the other six cores) | 63 min 57 s. The run took 58 min 35 s up to the mutant step, where the FEC mutants failed on the deskew bench in the simulator (a time precision that the bench had not set, mended since). The mutant step of both blocks was then run again alone on the same two cores and passed in 5 min 22 s. The run was of an earlier commit than the present one, which differs from it in the deskew bench's build level and precision, the shared equivalence script and documents | `.ci/run`, `make -k mutants` |
+| The whole CI on a clean clone, eight idle cores (8 jobs, empty HOME and compiler cache), commit bd9a65b | Passed in 22 min 3 s (aim 30 minutes): lint 3 min, FEC tests 6 min 10 s, receiver tests 11 min 10 s, elaboration, coverage and proofs 1 min 30 s, mutants 2 min 14 s. Receiver 435 runs, FEC top level 251, decoder unit 101, the other FEC benches 34, coverage 100% of lines and branches of both blocks with every cover point hit, every proof, mutants 29 killed, 1 proved, 2 waived and 24 killed, 4 proved, 2 waived | `.ci/run` |
 | Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
 | Synthesis at 2 lanes, same corner and clock | 309,088 cells and 19 register-file macros, worst register-endpoint slack 232 ps (`fr_fec_chien`), layout estimate -11 ps | `make pnr` (`fec-pnr-synth`) |
 | Layout of the two-lane build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, from the receiver's config and SDC | 343,340 cells (19 macros), 50,651 um2 of cells in a 95,624 um2 core (53.0%), every net routed, 0 router DRC violations, worst setup slack 600.7 ps at WC and 1,069.0 ps at BC, worst hold slack 38.1 ps at WC and 14.4 ps at BC, flow 8.8 min on six cores | `make pnr` (`fec-pnr-layout`) |
