@@ -617,7 +617,7 @@ GATE_MODELS       := $(wildcard $(ASAP7_CELL_MODELS)/asap7sc7p5t_*_RVT_*.v) \
 # fit the netlist's flattened ports bit for bit.
 GATE_LIST     := dv/netlist/netlist_$(PNR_SIZE).f
 GATE_DIR      := $(BUILD)/netlist
-GATE_TESTS    := tb_lock_minus:1
+GATE_TESTS    := tb_lock_minus:1 tb_reset:1
 
 # The FEC decoder's build, laid out whole from the same config and
 # constraints. The rules of its equivalence checks and netlist tests add their
@@ -635,6 +635,46 @@ FEC_PNR_REPORTS    := $(FEC_PNR_DIR)/reports/$(FEC_PNR_VARIANT)
 FEC_PNR_LOGS       := $(FEC_PNR_DIR)/logs/$(FEC_PNR_VARIANT)
 FEC_ROUTED_NETLIST := $(FEC_PNR_DIR)/results/$(FEC_PNR_VARIANT)/6_final.v
 FEC_PNR_AFTER      :=
+
+# $(call EQUIV_PAIR,TOP,FILE_LIST,SYNTH_NETLIST,ROUTED_NETLIST,STAGES,WORK_DIR,LABEL)
+# The synthesized and the routed netlist of one block, each against the RTL.
+# A netlist that is missing fails its check.
+EQUIV_PAIR = rm -rf $(6); mkdir -p $(6); \
+	status=0; \
+	for netlist in synth:$(3) routed:$(4); do \
+	  name=$${netlist%%:*}; file=$${netlist\#*:}; \
+	  start=$$(date +%s); \
+	  if $(call EQUIV,$(1),$(6)/$$name,$(2),$$file,$(5),$(SLOW_LIBERTY)) \
+	      > $(6)/$$name.log 2>&1; then \
+	    echo "  $(7) $$name: pass, $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "  $(7) $$name: FAILED (exit $$?), see $(6)/$$name.log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# $(call GATE_RUNS,TESTS,TB_TOP,RESET_TOP,NETLIST,FILE_LIST,C_FILES,INCLUDE_DIRS,WORK_DIR,LABEL)
+# A synthesized netlist in the simulator from unknown state, one run for each
+# TEST:SEED, the test tb_reset on the reset bench. A run passes on exit 0 and
+# its TEST PASSED line.
+GATE_RUNS = rm -rf $(8); mkdir -p $(8); \
+	if [ ! -f $(4) ]; then echo "  no netlist $(4)" >&2; exit 1; fi; \
+	status=0; \
+	for word in $(1); do \
+	  name=$${word%%:*}; seed=$${word\#\#*:}; \
+	  if [ $$name = tb_reset ]; then top=$(3); else top=$(2); fi; \
+	  log=$(8)/$$name.$$seed.log; \
+	  start=$$(date +%s); \
+	  if $(call GATE_SIM,$$top,$(GATE_MODELS) $(4),$(5),$(6),$(7),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)) \
+	      > $$log 2>&1 && grep -q "^TEST PASSED $$name $$seed" $$log; then \
+	    echo "  $(9) $$word: pass, $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "  $(9) $$word: FAILED, see $$log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 -include dv/fec/netlist/netlist.mk
 
@@ -680,38 +720,12 @@ fec-pnr-check:
 
 # The synthesized and the routed netlist, each against the RTL
 pnr-equiv: pnr-layout
-	@rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)
-	@status=0; \
-	for netlist in synth:$(PNR_NETLIST) routed:$(ROUTED_NETLIST); do \
-	  name=$${netlist%%:*}; file=$${netlist#*:}; \
-	  if $(call EQUIV,$(TOP),$(EQUIV_DIR)/$$name,$(call RTL_LIST,$(PNR_SIZE)),$$file,$(PNR_STAGES),$(SLOW_LIBERTY)) \
-	      > $(EQUIV_DIR)/$$name.log 2>&1; then \
-	    echo "  equivalence $$name: pass"; \
-	  else \
-	    echo "  equivalence $$name: FAILED (exit $$?), see $(EQUIV_DIR)/$$name.log"; \
-	    status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(call EQUIV_PAIR,$(TOP),$(call RTL_LIST,$(PNR_SIZE)),$(PNR_NETLIST),$(ROUTED_NETLIST),$(PNR_STAGES),$(EQUIV_DIR),equivalence)
 
 # The synthesized netlist in the simulator from unknown state: a locked slicer
 # run against the model, and the reset test of the outputs and registers
 pnr-netlist: pnr-synth
-	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
-	@status=0; \
-	for word in $(GATE_TESTS) tb_reset:1; do \
-	  name=$${word%%:*}; seed=$${word##*:}; \
-	  if [ $$name = tb_reset ]; then top=fr_tb_reset; else top=$(TB_TOP); fi; \
-	  log=$(GATE_DIR)/$$name.$$seed.log; \
-	  if $(call GATE_SIM,$$top,$(GATE_MODELS) $(PNR_NETLIST),$(GATE_LIST),$(MODEL_C),$(C_INCLUDES),$$seed,$(call TB_RUN_ARGS,$$name,$$seed)) \
-	      > $$log 2>&1 && grep -q "^TEST PASSED $$name $$seed" $$log; then \
-	    echo "  netlist $$word: pass"; \
-	  else \
-	    echo "  netlist $$word: FAILED, see $$log"; \
-	    status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@$(call GATE_RUNS,$(GATE_TESTS),$(TB_TOP),fr_tb_reset,$(PNR_NETLIST),$(GATE_LIST),$(MODEL_C),$(C_INCLUDES),$(GATE_DIR),netlist)
 
 # ----------------------------------------------------------------------------
 # Housekeeping
