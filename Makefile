@@ -734,6 +734,7 @@ clean:
 	rm -rf $(BUILD)
 
 include dv/fec/fec.mk
+include dv/cal/cal.mk
 # The mutant runner's copies of the tree hold no syn/, so the synthesis rules
 # are optional there
 -include syn/fec_synth.mk
