@@ -73,12 +73,49 @@ CAL_TEST_LABELS += $(1)
 endef
 
 # Each run names its own coverage file, which a build without coverage ignores
+# Coverage options of a build, none until the engine's coverage step lands
+CAL_COVER_OPTS =
+
 CAL_COVER_RUN = +verilator+coverage+file+$(CAL_COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
+
+# $(call CAL_UNIT_BENCH,NAME,TOP,SEEDS): the unit testbench TOP of
+# dv/cal/unit/NAME, listed in NAME_unit.f, built at 16 symbols and at 8
+# symbols in 4 groups, run in Verilator on every seed from a random initial
+# state and once in the simulator in four states at 16 symbols. A run passes
+# on its line PASS TOP. Each run takes seconds, so the builds skip C++
+# optimization.
+cal_unit_list    = dv/cal/unit/$(1)/$(1)_unit.f
+cal_unit_binary  = $(CAL_BUILD)/unit/$(1)$(2)/V$(3)
+CAL_UNIT_DEFINES_16 := FR_SYMBOLS=16
+CAL_UNIT_DEFINES_8  := FR_SYMBOLS=8 FR_GROUPS=4
+
+define CAL_UNIT_SIZE
+$(call cal_unit_binary,$(1),$(3),$(2)): $(shell sed -n 's#^\(rtl\|dv\)/#&#p' $(call cal_unit_list,$(1))) \
+    $(call cal_unit_list,$(1)) $(CAL_WAIVE)
+	@mkdir -p $$(@D)
+	@if ! $(VERILATOR) --binary --timing --assert -j 1 -Wno-fatal \
+	    --x-assign unique --x-initial unique $(addprefix +define+,$(CAL_UNIT_DEFINES_$(3))) \
+	    --top-module $(2) -Mdir $$(@D) -o V$(2) $(call CAL_COVER_OPTS,unit_$(1)$(3)) \
+	    $(CAL_WAIVE) -f $(call cal_unit_list,$(1)) $(call VERILATOR_OPT,-O0) \
+	    > $$(@D)/build.log 2>&1; then \
+	  tail -20 $$(@D)/build.log; \
+	  exit 1; \
+	fi
+CAL_TEST_BUILDS += $(call cal_unit_binary,$(1),$(3),$(2))
+$(foreach seed,$(4),$(eval $(call CAL_TEST_RULE,unit/$(1)$(3):$(seed),$(call cal_unit_binary,$(1),$(3),$(2)),\
+  PASS $(2),$(call cal_unit_binary,$(1),$(3),$(2)) +seed=$(seed) +verilator+seed+$(seed) \
+  +verilator+rand+reset+2 $(call CAL_COVER_RUN,unit/$(1)$(3):$(seed)))))
+endef
+
+CAL_UNIT_BENCH = $(foreach size,16 8,$(eval $(call CAL_UNIT_SIZE,$(1),$(2),$(size),$(3)))) \
+  $(eval $(call CAL_TEST_RULE,sim/$(1)16:1,$(call cal_unit_list,$(1)),PASS $(2),\
+    $(call SIM_UNIT,$(2),$(call cal_unit_list,$(1)),,,$(CAL_UNIT_DEFINES_16),1,+seed=1)))
 
 -include dv/cal/model/model.mk
 -include dv/cal/targets/targets.mk
 -include dv/cal/tb/tests.mk
 -include dv/cal/system/system.mk
+-include $(wildcard dv/cal/unit/*/*.mk)
 
 cal-test-graph: $(CAL_TEST_BUILDS) $(addprefix cal-run/,$(subst :,.,$(CAL_TEST_LABELS)))
 
