@@ -35,6 +35,7 @@ module fr_cal_update
   localparam int STEPPED_W = CODE_W + 1;
   localparam int SUM_W = STEPPED_W + GROUPS_LOG2;
   localparam int HOLD_W = STEP_W + 1;
+  localparam int NET_STEP_W = HOLD_W + GROUPS_LOG2;
   localparam int NEW_W = STEPPED_W + 1;
   localparam int COMPARE_W = ((COUNT_W > DEADBAND_W) ? COUNT_W : DEADBAND_W) + 2;
   localparam int SHIFT_W = $clog2(BLOCK_LOG2_MAX + GROUP_SAMPLES_LOG2 + 1);
@@ -46,6 +47,7 @@ module fr_cal_update
   typedef logic signed [STEPPED_W-1:0] stepped_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [HOLD_W-1:0] hold_t;
+  typedef logic signed [NET_STEP_W-1:0] net_step_t;
   typedef logic signed [NEW_W-1:0] new_code_t;
   typedef logic signed [COMPARE_W-1:0] compare_t;
 
@@ -69,6 +71,7 @@ module fr_cal_update
   phase_t            phase;
   phase_count_t      phase_count;
   updates_t          updates;
+  logic              decide_last;
   fr_cal_block_cfg_t held;
 
   phase_t            phase_next;
@@ -82,7 +85,10 @@ module fr_cal_update
 
   assign start_tracking = updates >= cfg.acq_updates;
   assign start_mode     = start_tracking ? cfg.track : cfg.acq;
-  assign decide_edge    = cfg.enable && phase == PHASE_DECIDE && phase_count == '0;
+
+  // The last clock of decide is registered from the next state, so that the
+  // decide outcome and the counters behind it do not wait on the count compare.
+  assign decide_edge    = cfg.enable && decide_last;
 
   always_comb begin
     phase_next       = phase;
@@ -142,12 +148,14 @@ module fr_cal_update
       updates     <= '0;
       take        <= 1'b0;
       first       <= 1'b0;
+      decide_last <= 1'b0;
     end else begin
       phase       <= phase_next;
       phase_count <= phase_count_next;
       updates     <= updates_next;
       take        <= phase_next == PHASE_GATHER;
       first       <= start_block;
+      decide_last <= phase_next == PHASE_DECIDE && phase_count_next == '0;
     end
   end
 
@@ -200,7 +208,7 @@ module fr_cal_update
   end
 
   // --------------------------------------------------------------------------
-  // E1: errors, dead band and guard window
+  // E1: errors, guard window and code sum
   // --------------------------------------------------------------------------
   // The dead band is compared on the counts, so that the subtract and the
   // compare form one three-input sum. D > band when D - band - 1 >= 0, and
@@ -231,78 +239,96 @@ module fr_cal_update
     end
   end
 
+  // Code sum
+  sum_t code_total;
+
+  always_comb begin
+    code_total = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      code_total += sum_t'(skew_code[g]);
+    end
+  end
+
   diff_set_t              e1_diff;
   logic      [GROUPS-1:0] e1_late;
   logic      [GROUPS-1:0] e1_early;
   logic      [GROUPS-1:0] e1_in_window;
+  sum_t                   e1_code_total;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e1_diff      <= '0;
-      e1_late      <= '0;
-      e1_early     <= '0;
-      e1_in_window <= '0;
+      e1_diff       <= '0;
+      e1_late       <= '0;
+      e1_early      <= '0;
+      e1_in_window  <= '0;
+      e1_code_total <= '0;
     end else if (phase == PHASE_DECIDE && phase_count == phase_count_t'(E1_AT)) begin
-      e1_diff      <= diff;
-      e1_late      <= late_position;
-      e1_early     <= early_position;
-      e1_in_window <= in_window;
+      e1_diff       <= diff;
+      e1_late       <= late_position;
+      e1_early      <= early_position;
+      e1_in_window  <= in_window;
+      e1_code_total <= code_total;
     end
   end
 
   // --------------------------------------------------------------------------
-  // E2: stepped codes
+  // E2: stepped codes and their sum
   // --------------------------------------------------------------------------
-  // The codes are read two edges before the decide edge. No code write can
-  // land in between, because the register file takes one only while ENABLE
-  // is clear, and a clear ENABLE drops the block.
+  // The codes are read from E1 on, three edges before the decide edge. No code
+  // write can land in between, because the register file takes one only while
+  // ENABLE is clear, and a clear ENABLE drops the block. The sum is the code
+  // sum plus the net step, with the rounding half of the mean added in.
   stepped_set_t stepped;
+  net_step_t    net_step;
+  sum_t         stepped_sum;
 
   always_comb begin
     stepped_t step;
-    step = stepped_t'({1'b0, held.mode.step});
+    step     = stepped_t'({1'b0, held.mode.step});
+    net_step = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      stepped_t code;
-      code = stepped_t'(skew_code[g]);
+      stepped_t delta;
       if (e1_late[held.order[g]]) begin
-        stepped[g] = code - step;
+        delta = -step;
       end else if (e1_early[held.order[g]]) begin
-        stepped[g] = code + step;
+        delta = step;
       end else begin
-        stepped[g] = code;
+        delta = '0;
       end
+      stepped[g] = stepped_t'(skew_code[g]) + delta;
+      net_step += net_step_t'(delta);
     end
+    stepped_sum = e1_code_total + sum_t'(GROUPS / 2) + sum_t'(net_step);
   end
 
   stepped_set_t e2_stepped;
+  sum_t         e2_sum;
   logic         e2_guard_met;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e2_stepped   <= '0;
+      e2_sum       <= '0;
       e2_guard_met <= 1'b0;
     end else if (phase == PHASE_DECIDE && phase_count == phase_count_t'(E2_AT)) begin
       e2_stepped   <= stepped;
+      e2_sum       <= stepped_sum;
       e2_guard_met <= &e1_in_window;
     end
   end
 
   // --------------------------------------------------------------------------
-  // E3: sum and common-mode hold
+  // E3: common-mode hold and new codes
   // --------------------------------------------------------------------------
-  // The rounding half is added in the tree, and the mean is an arithmetic
-  // shift because GROUPS is a power of two.
-  sum_t     stepped_sum;
-  stepped_t mean;
-  hold_t    hold;
+  stepped_t               mean;
+  hold_t                  hold;
+  new_code_t [GROUPS-1:0] limited;
+  code_set_t              new_code;
+  logic      [GROUPS-1:0] saturated;
 
   always_comb begin
     stepped_t limit;
-    stepped_sum = sum_t'(GROUPS / 2);
-    for (int g = 0; g < GROUPS; g++) begin
-      stepped_sum += sum_t'(e2_stepped[g]);
-    end
-    mean  = stepped_t'(stepped_sum >>> GROUPS_LOG2);
+    mean  = stepped_t'(e2_sum >>> GROUPS_LOG2);
     limit = stepped_t'({1'b0, held.mode.step});
     // Below -limit when ~mean >= limit
     if (mean > limit) begin
@@ -312,35 +338,10 @@ module fr_cal_update
     end else begin
       hold = hold_t'(mean);
     end
-  end
 
-  stepped_set_t e3_stepped;
-  hold_t        e3_hold;
-  logic         e3_guard_met;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e3_stepped   <= '0;
-      e3_hold      <= '0;
-      e3_guard_met <= 1'b0;
-    end else if (phase == PHASE_DECIDE && phase_count == phase_count_t'(E3_AT)) begin
-      e3_stepped   <= e2_stepped;
-      e3_hold      <= hold;
-      e3_guard_met <= e2_guard_met;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Decide edge: new codes and rails
-  // --------------------------------------------------------------------------
-  new_code_t [GROUPS-1:0] limited;
-  code_set_t              new_code;
-  logic      [GROUPS-1:0] saturated;
-
-  always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       new_code_t wide;
-      wide = new_code_t'(e3_stepped[g]) - new_code_t'(e3_hold);
+      wide = new_code_t'(e2_stepped[g]) - new_code_t'(hold);
       if (wide > NEW_MAX) begin
         limited[g] = NEW_MAX;
       end else if (wide < NEW_MIN) begin
@@ -353,6 +354,25 @@ module fr_cal_update
     end
   end
 
+  code_set_t              e3_new_code;
+  logic      [GROUPS-1:0] e3_saturated;
+  logic                   e3_guard_met;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e3_new_code  <= '0;
+      e3_saturated <= '0;
+      e3_guard_met <= 1'b0;
+    end else if (phase == PHASE_DECIDE && phase_count == phase_count_t'(E3_AT)) begin
+      e3_new_code  <= new_code;
+      e3_saturated <= saturated;
+      e3_guard_met <= e2_guard_met;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decide edge
+  // --------------------------------------------------------------------------
   assign apply = decide_edge && e3_guard_met && !cfg.freeze;
 
   assign decide = '{
@@ -360,7 +380,7 @@ module fr_cal_update
           skipped: decide_edge && !e3_guard_met,
           applied_acq: apply && !held.tracking,
           applied_track: apply && held.tracking,
-          saturations: apply ? SAT_COUNT_W'($countones(saturated)) : '0,
+          saturations: apply ? SAT_COUNT_W'($countones(e3_saturated)) : '0,
           count: decide_edge ? count : '0,
           diff: decide_edge ? e1_diff : '0
       };
@@ -374,7 +394,7 @@ module fr_cal_update
     if (!sys_rst_n) begin
       code <= '0;
     end else if (apply) begin
-      code <= new_code;
+      code <= e3_new_code;
     end else if (code_write.valid) begin
       code[code_write.group] <= code_write.value;
     end
@@ -453,6 +473,8 @@ module fr_cal_update
   logic      moved_within_steps;
   logic      sum_start_in_bound;
   logic      sum_still_in_bound;
+  logic      new_in_range;
+  logic      code_total_current;
 
   always_ff @(posedge clk) begin
     past_codes <= skew_code;
@@ -461,10 +483,17 @@ module fr_cal_update
   assign moved_within_steps = moves_within(past_codes, skew_code, int'(held.mode.step));
   assign sum_start_in_bound = rail == '0 && !code_write.valid && sum_in_bound(skew_code);
   assign sum_still_in_bound = rail != '0 || sum_in_bound(skew_code);
+  assign new_in_range       = limited_in_range(limited);
+  assign code_total_current = int'(e1_code_total) == code_sum(skew_code);
 
-  // Codes stay in range, and no update wraps a code past a rail
+  // New codes stay in range, and no update wraps a code past a rail
   a_codes_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) apply |-> limited_in_range(limited));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == PHASE_DECIDE && phase_count == phase_count_t'(E3_AT) |-> new_in_range);
+
+  // The code sum taken at E1 is still that of the codes at the decide edge
+  a_code_total_current :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_edge |-> code_total_current);
 
   a_update_within_steps :
   assert property (@(posedge clk) disable iff (!rst_n) apply |=> moved_within_steps);
@@ -485,6 +514,10 @@ module fr_cal_update
   a_write_while_idle :
   assert property (@(posedge clk) disable iff (!sys_rst_n)
       code_write.valid |-> !cfg.enable && phase == PHASE_IDLE);
+
+  a_decide_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_last == (phase == PHASE_DECIDE && phase_count == '0));
 
   // Take and first
   a_take_in_gather :
