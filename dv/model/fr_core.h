@@ -65,6 +65,16 @@ double   fr_random_gauss(fr_random *random);
 /* power of two */
 #define FR_TX_RING 8192
 
+/* pulse taps and the interpolation kernel's reach on both sides */
+#define FR_RESPONSE_TAPS (FR_PULSE_TAPS + 16)
+
+/* pulse response at one fraction of a UI past a whole-UI instant */
+typedef struct {
+  int    formed;
+  double fraction;
+  double response[FR_RESPONSE_TAPS];
+} fr_response;
+
 typedef struct {
   /* settings */
   int    symbols;
@@ -84,6 +94,8 @@ typedef struct {
   int    afe_order[FR_MAX_GROUPS];
   double adc_gain[FR_MAX_GROUPS];
   double adc_offset[FR_MAX_GROUPS];
+  double adc_skew[FR_MAX_GROUPS];
+  double adc_drift[FR_MAX_GROUPS];
   int    afe_latency;
   int    quantize;
   double noise_rms;
@@ -107,6 +119,17 @@ typedef struct {
   int64_t backward_slips;
   int64_t word;
 
+  /* AFE skew trim, by sub-ADC */
+  int    skew_pending[FR_MAX_GROUPS];
+  int    skew_queue[16][FR_MAX_GROUPS];
+  int    skew_applied[FR_MAX_GROUPS];
+  double skew_instant[FR_MAX_GROUPS];
+
+  /* response of each sub-ADC at its last fraction, and the pulse behind it */
+  fr_response table[FR_MAX_GROUPS];
+  double      table_pulse[FR_PULSE_TAPS];
+  int         table_main;
+
   /* word captured at the next edge, [group][sample] */
   int     sample[FR_MAX_SYMBOLS];
   double  analog[FR_MAX_SYMBOLS];
@@ -123,6 +146,9 @@ int    fr_channel_key(fr_channel *channel, const char *name, int index, double v
 int    fr_channel_array_key(const char *name);
 void   fr_channel_restart(fr_channel *channel);
 void   fr_channel_step(fr_channel *channel, int code);
+void   fr_channel_skew_code(fr_channel *channel, const int *codes);
+int    fr_channel_skew_applied(const fr_channel *channel, int group);
+double fr_channel_instant(const fr_channel *channel, int group);
 int    fr_channel_tx_level(const fr_channel *channel, int64_t symbol);
 double fr_channel_sigma(const fr_channel *channel);
 

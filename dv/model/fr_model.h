@@ -36,6 +36,8 @@
  *   afe_order[g]    slot                g          Interleave permutation pi of the AFE
  *   adc_gain[g]     ratio               1          Gain of sub-ADC g
  *   adc_offset[g]   LSB                 0          Offset of sub-ADC g
+ *   adc_skew[g]     UI                  0          Sampling delay of sub-ADC g, late when positive
+ *   adc_drift[g]    UI per 2^20 words   0          Growth of the delay of sub-ADC g with the word count
  *   afe_latency     clocks              2          pi_code to the first word sampled with it, 1..16
  *   quantize        0/1                 1          0 gives the double receiver unquantized samples
  *
@@ -53,10 +55,14 @@
  * Sampling instant and symbols
  *
  * Time slot s of AFE word w (s in time order, before the interleave) is
- * sampled at the receiver instant x = S*w + s + u/128 + delay (+ phase_step),
- * where u is the AFE's unwrapped phase. The AFE unwraps the codes it applies
- * by the slip rule of the block and restarts u at 0 when fr_rx_reset is
- * called, so a forward slip moves x back by one UI and a backward slip moves
+ * sampled at the receiver instant x = S*w + s + u/128 + delay (+ phase_step)
+ * + e_g, where u is the AFE's unwrapped phase and g is the sub-ADC that
+ * samples the slot (s = G*j + afe_order[g] for its sample j). The skew of
+ * sub-ADC g is e_g = adc_skew[g] + adc_drift[g] * w / 2^20 + c_g / 1024 UI,
+ * with c_g the skew code (-256..255) that the AFE applies to word w. The word
+ * count w does not restart at fr_rx_reset. The AFE unwraps the codes it
+ * applies by the slip rule of the block and restarts u at 0 when fr_rx_reset
+ * is called, so a forward slip moves x back by one UI and a backward slip moves
  * it on by one. The transmitter time of the sample is
  * tau = x * (1 + ppm * 1e-6) + sj_amp * sin(2 pi sj_freq x / 53.125 GHz),
  * and the main cursor of transmitted symbol k lies at tau = k.
@@ -103,6 +109,18 @@
  * the word of edge t is sampled with the code the block drove after edge t-L,
  * so the argument is used at once for L = 2. For L = 1 the caller passes
  * instead the value pi_code took after edge t-1, which the model uses at once.
+ *
+ * The skew codes follow the same rules. Before fr_afe_step the testbench
+ * calls fr_afe_skew_code(m, g, c) for every sub-ADC g, with skew_code[g]
+ * taken where the code argument was taken (its value at edge t-1, or for
+ * L = 1 the value it took after edge t-1). Only the low 9 bits of c are read,
+ * as two's complement. A code is held until it is set again.
+ * As for pi_code, fr_rx_reset empties the queue and the next step takes 0
+ * in place of the codes handed in, so the first max(1, L - 1) words after
+ * the reset are sampled with c_g = 0. fr_afe_skew_applied(m, g) gives c_g and
+ * fr_afe_instant(m, g) gives e_g in UI, both for the word built by the last
+ * fr_afe_step. The residual skew of a sub-ADC is its e_g less the mean of e_g
+ * over the groups.
  *
  * At edge t the testbench calls fr_rx_reset when rst_n was sampled low, and
  * otherwise fr_rx_apb (only when a transfer lands) followed by fr_rx_edge.
@@ -152,6 +170,9 @@ void      fr_afe_step(void *m, int code);
 int       fr_afe_sample(void *m, int group, int index);
 long long fr_afe_symbol(void *m, int slot);
 long long fr_afe_lost(void *m);
+void      fr_afe_skew_code(void *m, int group, int code);
+int       fr_afe_skew_applied(void *m, int group);
+double    fr_afe_instant(void *m, int group);
 double    fr_afe_phase_error(void *m);
 double    fr_afe_slot_phase_error(void *m, int slot);
 double    fr_model_true_phase(void *m);

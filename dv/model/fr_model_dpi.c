@@ -64,6 +64,33 @@ long long fr_afe_lost(void *m) {
 }
 
 /* ----------------------------------------------------------------------------
+ * Skew trim
+ * ------------------------------------------------------------------------- */
+void fr_afe_skew_code(void *m, int group, int code) {
+  fr_channel *channel = &((fr_model *)m)->channel;
+  int codes[FR_MAX_GROUPS];
+
+  if (group < 0 || group >= channel->groups) return;
+  for (int g = 0; g < channel->groups; g++) codes[g] = channel->skew_pending[g];
+  codes[group] = code;
+  fr_channel_skew_code(channel, codes);
+}
+
+int fr_afe_skew_applied(void *m, int group) {
+  fr_channel *channel = &((fr_model *)m)->channel;
+
+  if (group < 0 || group >= channel->groups) return 0;
+  return fr_channel_skew_applied(channel, group);
+}
+
+double fr_afe_instant(void *m, int group) {
+  fr_channel *channel = &((fr_model *)m)->channel;
+
+  if (group < 0 || group >= channel->groups) return NAN;
+  return fr_channel_instant(channel, group);
+}
+
+/* ----------------------------------------------------------------------------
  * Sampling phase
  * ------------------------------------------------------------------------- */
 static double wrap(double phase) {
