@@ -237,7 +237,10 @@ is given in section 9 with the model's figures.
 A line without data, a stuck sub-ADC and a line whose data repeats with a
 period that divides ``GROUPS`` symbols all give counts that no real skew
 gives. Noise alone agrees half the time, and so does every pair with a stuck
-sub-ADC, while a periodic line agrees always or never. The guard checks every
+sub-ADC. A line whose period divides ``GROUPS`` gives each sub-ADC one
+constant level, which its threshold then follows, so its signs become noise
+and agree half the time too. A noise-free periodic line would agree always or
+never. The guard checks every
 ``C(k)`` of a block against the window ``GUARD.LOW`` to ``GUARD.HIGH``, both
 fractions of 256 of the ``N = L*SYMBOLS/GROUPS`` pairs of a position. Position
 ``k`` is inside the window when
@@ -246,7 +249,9 @@ fractions of 256 of the ``N = L*SYMBOLS/GROUPS`` pairs of a position. Position
 
 and a block with any position outside it is *skipped*: it moves no code. The
 engine needs a line whose neighbours in time agree well above half the time
-and well below always, which the receiver's channels give (section 9).
+and well below always. The receiver's loss, lock and MLSE channels give 0.60
+to 0.73 (section 9). A channel with strong ISI at one UI can agree less than
+``GUARD.LOW``, and then every block is skipped and the codes hold.
 
 6 Cycle
 =======
@@ -370,7 +375,8 @@ The following table gives what the engine does in each case.
    * - A code at -256 or 255 after an update
      - It stops there, counts a saturation, and its bit of ``STATUS.RAIL``
        is set while it stays there (the skew about the mean exceeds the
-       trim range)
+       trim range). The common-mode hold of a later update can move it off
+       the rail again
    * - Settings written while enabled
      - Taken at the next block start (section 6.2)
    * - ``CTRL.DP_RESET``
@@ -475,7 +481,7 @@ two's complement in the bits given, and the bits above them read 0.
    * - 0x014
      - ``TRACK``
      - RW
-     - 0x0000010C
+     - 0x0000010E
      - [3:0] ``BLOCK_LOG2``, [11:8] ``STEP``
    * - 0x018
      - ``DEADBAND``
@@ -567,18 +573,30 @@ last block's counts are kept by a clear.
 9 Measured figures
 ==================
 
-The figures below are measured by the model (``make test``, C-only targets of
-the engine) and stated here because verification needs them.
+The figures below are measured in the model at 128 symbols on 8 seeds, with
+every engine setting at its reset value, on the receiver's loss channel at its
+SER 1e-4 noise point unless a row says otherwise. The detector figures come
+from ``fr_cal_target_detector`` in ``make test``, and the bias from the loop
+simulation ``fr_cal_target_loop`` (``make cal-loop``, outside CI).
 
 .. list-table:: Detector figures
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Agreement fraction of a live line, scenario channels, skews up to
-       0.1 UI
-     - Given by ``fr_cal_target_detector``
-   * - Detector gain ``dD(k)/dd(k)`` at 128 symbols, one sub-ADC skewed
-     - Given by ``fr_cal_target_detector``
+   * - Agreement fraction of a live line, skews drawn in 0.1 UI
+     - 0.60 to 0.73 on the loss, lock and MLSE channels
+   * - Agreement fraction of noise alone and of a period-4 line
+     - 0.50, every block skipped
+   * - Detector gain ``dD(k)/dd(k)``, one sub-ADC skewed alone
+     - 0.445 a pair and UI at the lock phase (7.1 counts a code in a block
+       of 2^10 clocks), 0.43 at 0.1 UI
+   * - Linearized detector at the lock phase and 1/8 UI either side
+     - Common shift gives at most 0.018 against a smallest other singular
+       value of 0.115, every other eigenvalue with a positive real part
+       (smallest 0.106)
    * - Bias from interpolator code steps at 200 ppm
-     - Given by the loop simulation (``make cal-loop``)
+     - Below the resolution of the loop simulation: the sub-ADCs beside the
+       word boundary differ from a run at 0 ppm by 0.5 +- 0.4 and
+       0.3 +- 1.0 (1/1024 UI, 8 seeds) at +200 ppm, against about 0.7
+       expected from the code step, measured with ``TRACK.BLOCK_LOG2`` at 12

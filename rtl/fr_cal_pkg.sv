@@ -154,7 +154,7 @@ package fr_cal_pkg;
   localparam logic [BLOCK_LOG2_W-1:0] ACQ_BLOCK_LOG2_RESET = 4'd10;
   localparam logic [STEP_W-1:0] ACQ_STEP_RESET = 4'd4;
   localparam logic [UPDATES_W-1:0] ACQ_UPDATES_RESET = 8'd64;
-  localparam logic [BLOCK_LOG2_W-1:0] TRACK_BLOCK_LOG2_RESET = 4'd12;
+  localparam logic [BLOCK_LOG2_W-1:0] TRACK_BLOCK_LOG2_RESET = 4'd14;
   localparam logic [STEP_W-1:0] TRACK_STEP_RESET = 4'd1;
   localparam logic [DEADBAND_W-1:0] ACQ_DEADBAND_RESET = 16'd0;
   localparam logic [DEADBAND_W-1:0] TRACK_DEADBAND_RESET = 16'd0;

@@ -366,7 +366,7 @@ static void reset_checks(void) {
   expect_int(peek(b, FR_CAL_CTRL), 0, "CTRL reset");
   expect_int(peek(b, FR_CAL_ORDER), 0x76543210, "ORDER reset");
   expect_int(peek(b, FR_CAL_ACQ), 0x0040040A, "ACQ reset");
-  expect_int(peek(b, FR_CAL_TRACK), 0x0000010C, "TRACK reset");
+  expect_int(peek(b, FR_CAL_TRACK), 0x0000010E, "TRACK reset");
   expect_int(peek(b, FR_CAL_GUARD), 0x0000F090, "GUARD reset");
   expect_int(peek(b, FR_CAL_DEADBAND), 0, "DEADBAND reset");
   expect_int(peek(b, FR_CAL_PARAM), 0x00080810, "PARAM at 16 symbols");

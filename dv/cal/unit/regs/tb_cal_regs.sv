@@ -109,7 +109,7 @@ module tb_cal_regs;
       1:       return identity_word();
       2:       return 32'h0000_0010;
       3:       return 32'h0040_040A;
-      4:       return 32'h0000_010C;
+      4:       return 32'h0000_010E;
       5:       return 32'h0000_0000;
       default: return 32'h0000_F090;
     endcase
@@ -629,7 +629,7 @@ module tb_cal_regs;
     read_register(ORDER, GROUPS == 8 ? 32'h7654_3210 : 32'h0000_3210);
     read_register(SETTLE, 32'h0000_0010);
     read_register(ACQ, 32'h0040_040A);
-    read_register(TRACK, 32'h0000_010C);
+    read_register(TRACK, 32'h0000_010E);
     read_register(DEADBAND, 32'h0000_0000);
     read_register(GUARD, 32'h0000_F090);
     read_register(CNT_CTRL, 32'h0000_0000);
@@ -644,7 +644,7 @@ module tb_cal_regs;
       read_register(counter_address(counter), '0);
     check(
         cfg.order == identity_order() && cfg.settle == 8'd16 && cfg.acq.block_log2 == 4'd10
-          && cfg.acq.step == 4'd4 && cfg.acq_updates == 8'd64 && cfg.track.block_log2 == 4'd12
+          && cfg.acq.step == 4'd4 && cfg.acq_updates == 8'd64 && cfg.track.block_log2 == 4'd14
           && cfg.track.step == 4'd1 && cfg.guard_low == 8'd144 && cfg.guard_high == 8'd240
           && !cfg.enable && !cfg.freeze && !dp_reset,
         "settings out of reset");
