@@ -92,7 +92,7 @@ MODEL_C    := $(filter-out dv/model/fr_target_%.c,$(wildcard dv/model/*.c))
 MODEL_H    := $(wildcard dv/model/*.h include/*.h)
 C_INCLUDES := include dv/model
 TARGETS    := fr_target_selftest fr_target_loss fr_target_ser fr_target_lock fr_target_mlse \
-              fr_target_adapt
+              fr_target_adapt fr_target_skew_channel
 
 # The model is C, and Verilator would compile it as C++, so it is built here
 # with gcc and linked into the testbench as a library.
@@ -739,9 +739,9 @@ include dv/cal/cal.mk
 # are optional there
 -include syn/fec_synth.mk
 
-lint: fec-lint
-test: fec-test
-elab: fec-elab
+lint: fec-lint cal-lint
+test: fec-test cal-test
+elab: fec-elab cal-elab
 formal: fec-formal
 coverage: fec-coverage
 mutants: fec-mutants
