@@ -55,7 +55,7 @@ CAL_TB_SEEDS := 1 2 3 4 5 6 7 8
 CAL_TB_FUNCTIONAL := cal_smoke cal_enable cal_code_write cal_order cal_guard_noise \
                      cal_guard_stuck cal_guard_period cal_guard_edges cal_saturation \
                      cal_common_mode cal_snapshot cal_offsets cal_drift cal_settings \
-                     cal_dp_reset cal_rst_n cal_random cal_meet
+                     cal_dp_reset cal_rst_n cal_random cal_meet cal_decide_edges cal_long_block
 
 # The bit-exact run on eight seeds at both sizes, every other test on two
 # seeds at 128 symbols and four at 16
