@@ -22,24 +22,6 @@ module fr_cal_correlate
   typedef logic [GROUP_SAMPLES-1:0] position_bits_t;
 
   // --------------------------------------------------------------------------
-  // Functions
-  // --------------------------------------------------------------------------
-  // Balanced tree, so the depth stays at log2 of the sample count whatever
-  // synthesis does with a chained sum
-  function automatic pairs_t count_ones(input position_bits_t bits);
-    pairs_t [GROUP_SAMPLES-1:0] node;
-    for (int leaf = 0; leaf < GROUP_SAMPLES; leaf++) begin
-      node[leaf] = pairs_t'(bits[leaf]);
-    end
-    for (int half = GROUP_SAMPLES >> 1; half >= 1; half = half >> 1) begin
-      for (int pair = 0; pair < half; pair++) begin
-        node[pair] = node[2*pair] + node[2*pair+1];
-      end
-    end
-    return node[0];
-  endfunction
-
-  // --------------------------------------------------------------------------
   // Block flags
   // --------------------------------------------------------------------------
   logic [TAKE_DELAY-1:0] take_delayed;

@@ -161,6 +161,22 @@ package fr_cal_pkg;
   localparam logic [GUARD_W-1:0] GUARD_LOW_RESET = 8'd144;
   localparam logic [GUARD_W-1:0] GUARD_HIGH_RESET = 8'd240;
 
+  // Ones of one sub-ADC's or one position's bits of a clock, as a balanced
+  // tree, so the depth stays at log2 of the count whatever synthesis does
+  // with a chained sum
+  function automatic pairs_t count_ones(input logic [GROUP_SAMPLES-1:0] bits);
+    pairs_t [GROUP_SAMPLES-1:0] node;
+    for (int leaf = 0; leaf < GROUP_SAMPLES; leaf++) begin
+      node[leaf] = pairs_t'(bits[leaf]);
+    end
+    for (int half = GROUP_SAMPLES >> 1; half >= 1; half = half >> 1) begin
+      for (int pair = 0; pair < half; pair++) begin
+        node[pair] = node[2*pair] + node[2*pair+1];
+      end
+    end
+    return node[0];
+  endfunction
+
   // Identity interleave order
   function automatic order_t identity_order();
     order_t order;

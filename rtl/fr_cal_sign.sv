@@ -15,31 +15,14 @@ module fr_cal_sign
     output thresh_set_t       thresh
 );
 
-  localparam int ONES_W = $clog2(GROUP_SAMPLES + 1);
   localparam int MAJORITY = GROUP_SAMPLES / 2;
 
-  typedef logic [ONES_W-1:0] ones_t;
   typedef logic [GROUP_SAMPLES-1:0] group_bits_t;
   typedef group_bits_t [GROUPS-1:0] group_sign_t;
 
   // --------------------------------------------------------------------------
   // Functions
   // --------------------------------------------------------------------------
-  // Balanced tree, so the depth stays at log2 of the sample count whatever
-  // synthesis does with a chained sum
-  function automatic ones_t count_ones(input group_bits_t bits);
-    ones_t [GROUP_SAMPLES-1:0] node;
-    for (int leaf = 0; leaf < GROUP_SAMPLES; leaf++) begin
-      node[leaf] = ones_t'(bits[leaf]);
-    end
-    for (int half = GROUP_SAMPLES >> 1; half >= 1; half = half >> 1) begin
-      for (int pair = 0; pair < half; pair++) begin
-        node[pair] = node[2*pair] + node[2*pair+1];
-      end
-    end
-    return node[0];
-  endfunction
-
   // The scaled sample has THRESH_FRAC zero bits below the ADC bits
   function automatic logic above_threshold(input logic [ADC_W-1:0] sample, input thresh_t level);
     return $signed({sample, {THRESH_FRAC{1'b0}}}) > level;
@@ -76,13 +59,13 @@ module fr_cal_sign
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      ones_t ones;
+      pairs_t ones;
       for (int index = 0; index < GROUP_SAMPLES; index++) begin
         above[group][index] = above_threshold(sample_word[group][index], thresh[group]);
       end
       ones               = count_ones(above[group]);
-      raise[group]       = ones > ones_t'(MAJORITY);
-      lower[group]       = ones < ones_t'(MAJORITY) && thresh[group] != thresh_t'(THRESH_MIN);
+      raise[group]       = ones > pairs_t'(MAJORITY);
+      lower[group]       = ones < pairs_t'(MAJORITY) && thresh[group] != thresh_t'(THRESH_MIN);
       thresh_up[group]   = thresh[group] + thresh_t'(1);
       thresh_down[group] = thresh[group] - thresh_t'(1);
     end
