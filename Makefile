@@ -591,8 +591,9 @@ mutant-draw:
 # ----------------------------------------------------------------------------
 # Layout, equivalence and netlist tests
 # ----------------------------------------------------------------------------
-# These run outside CI, on the receiver at 16 symbols and the FEC decoder at
-# two lanes. The layout takes PNR_CORES cores, JOBS by default.
+# These run outside CI, on the receiver at 16 symbols, the FEC decoder at two
+# lanes and the calibration engine at 128 symbols (dv/cal/pnr.mk). The layout
+# takes PNR_CORES cores, JOBS by default.
 PNR_SIZE       := 16
 PNR_CORES      ?= $(JOBS)
 PNR_CONFIG     := syn/config.mk
@@ -692,7 +693,7 @@ PNR_BLOCK = rm -rf $(5); mkdir -p $(5); \
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equiv pnr-netlist
 .PHONY: fec-pnr fec-pnr-synth fec-pnr-layout fec-pnr-check
 
-pnr: pnr-layout pnr-equiv pnr-netlist fec-pnr
+pnr: pnr-layout pnr-equiv pnr-netlist fec-pnr cal-pnr
 
 # Synthesis with the inner stages that guide the equivalence check
 pnr-synth:

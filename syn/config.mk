@@ -1,6 +1,6 @@
 # ============================================================================
 # config.mk
-# Layout settings of the receiver and the FEC decoder on ASAP7
+# Layout settings of the three blocks on ASAP7
 # ============================================================================
 
 FR_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))

@@ -116,6 +116,7 @@ CAL_UNIT_BENCH = $(foreach size,16 8,$(eval $(call CAL_UNIT_SIZE,$(1),$(2),$(siz
 -include dv/cal/tb/tests.mk
 -include dv/cal/system/system.mk
 -include $(wildcard dv/cal/unit/*/*.mk)
+-include dv/cal/pnr.mk
 
 cal-test-graph: $(CAL_TEST_BUILDS) $(addprefix cal-run/,$(subst :,.,$(CAL_TEST_LABELS)))
 
