@@ -561,3 +561,79 @@ fec-model``, and the names in quotes are their error messages and covers.
      - ``fec_late_leader`` (exactly one skew error and the stream from the
        next marker), ``tb_deskew`` leading lane locks last, and the cover
        "skew error on a clean link" of ``align_pipeline``
+
+6 Review of the calibration engine plan
+=======================================
+
+The calibration engine plan was reviewed before any design work by a reviewer
+who read only the requirements and the plan, with the receiver's plan, its AFE
+interface and its channel model for context. The reviewer worked cases through
+ordinary operation, the limits, errors and mode changes, and recomputed the
+budgets. Every finding was fixed in the plan before the specification was
+written. The findings are listed in the following table with the test or run
+that covers each.
+
+.. list-table:: Findings of the calibration engine review
+   :header-rows: 1
+   :widths: 4 32 8 28 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - An activity guard that counted sign changes passed a noise-only line,
+       which has more sign changes than a live one, and the codes wandered.
+       A stuck sub-ADC drove its neighbours' codes to the rails, and a
+       period-4 pattern passed too
+     - High
+     - The guard checks every ``C(k)`` of a block against ``GUARD.LOW`` to
+       ``GUARD.HIGH``, and a block outside the window moves no code
+       (section 5.4 of the specification)
+     - ``cal_guard_noise``, ``cal_guard_stuck`` (each time position in
+       turn), ``cal_guard_period`` (every code unmoved, every block counted
+       as skipped) and ``cal_guard_edges`` (equality passes, one unit beyond
+       is skipped), and the window figures of ``fr_cal_target_detector``
+   * - C2
+     - 8-bit codes of 1/8 UI could not hold seven sub-ADCs at +0.1 UI and one
+       at -0.1 UI, which needs +179 on the odd one
+     - Medium
+     - 9-bit codes of 1/4 UI at 1/1024 UI a step (section 3.2)
+     - The C2 skew set in ``fr_cal_target_converge``, and
+       ``cal_saturation`` (a skew beyond the range stops at the rail with its
+       count and status while the others converge)
+   * - C3
+     - A common-mode hold of one LSB let the code sum run to -24 in one update
+       with a step of 4
+     - Medium
+     - Every code moves by ``-q``, the rounded mean of the stepped codes
+       limited to the step, which keeps the sum within ``GROUPS/2``
+       (sections 6.3 and 6.4)
+     - ``cal_common_mode`` (acquisition steps and a code write far from
+       zero, the sum back by at most one step an update, then held), the
+       bound over random starts in ``fr_cal_selftest``, and the assertion of
+       the bound in ``fr_cal_update``
+   * - C4
+     - The convergence target as an RTL run of eight seeds of 1.3 million
+       clocks exceeded the CI budget
+     - Medium
+     - The targets are measured in the model, the RTL is checked bit-exact
+       against the model on the same seeds over shorter runs, and the
+       channel forms its interpolation weights once a word
+     - ``fr_cal_target_converge`` in ``make test``, ``cal_bitexact`` on 8
+       seeds, and the engine's two-core CI share in the README
+   * - C5
+     - A register read set could straddle a decide edge, so a ``D(4)`` read
+       no longer equalled ``C(4) - C(3)`` of the same set
+     - Low
+     - ``C`` and ``D`` of the last block are copied by the counters'
+       snapshot command (section 8.3)
+     - ``cal_snapshot`` (a snapshot, decide edges passing, one block's read
+       set) and the snapshot cases of ``cal_meet``
+   * - C6
+     - Interpolator code steps make the pair across the word boundary one
+       code step off one UI at every word under drift, not one pair a block
+     - Low
+     - The bias is stated (section 7) and measured
+     - ``fr_cal_target_loop`` at +200 and -200 ppm (``make cal-loop``)

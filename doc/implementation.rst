@@ -1,6 +1,6 @@
 .. ============================================================================
 .. implementation.rst
-.. Synthesis results of the receiver and the FEC decoder
+.. Synthesis results of the three blocks
 .. ============================================================================
 
 =====================
@@ -352,3 +352,47 @@ layout) the build holds 309,088 cells, of which 29,731 are registers and 19 are
 macros, with a worst register-endpoint slack of 232 ps in the Chien unit. The
 layout estimate of synthesis gave -11 ps there, and the layout meets timing
 with 600.7 ps to spare (section 3.2).
+
+6 Calibration engine
+====================
+
+``make cal-synth`` synthesizes the calibration engine at 128 symbols
+(``rtl/fr_cal_top_128.f``) for the same cells, corner, clock and constraints
+as the receiver, with the hierarchy of its four units kept. The engine has no
+RAM. The table below gives the figures that it printed.
+
+.. list-table:: Calibration engine synthesis at 128 symbols
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+   * - ``fr_cal_regs``
+     - 4,246
+     - 97
+   * - ``fr_cal_sign``
+     - 3,423
+     - 382
+   * - ``fr_cal_correlate``
+     - 1,173
+     - 620
+   * - ``fr_cal_update``
+     - 3,713
+     - 713
+   * - Top-level glue
+     - 16
+     - 558
+   * - Whole engine
+     - 12,571
+     - 97
+
+The layout estimate of synthesis leaves 81 ps on the whole engine. One change
+was made in the RTL for timing. The first synthesis missed the clock by 25 ps
+on the path from the common-mode hold through the new codes, the rail
+compares and the saturation count into the register file's saturating
+counters. The update unit now forms the code sum in its first decide stage
+and the sum of the stepped codes in its second, so that its third stage
+registers the new codes and the saturation flags, and the decide edge only
+loads the codes and counts registered flags. It also registers the decide
+condition of the controller, which cut the fan-out of its count compare into
+the counters.

@@ -9,7 +9,8 @@ A baud-rate clock recovery loop steers the AFE's phase interpolator, and a slip
 stage absorbs the symbol gained or lost when the code wraps. The block is written in SystemVerilog for ASAP7 and is checked symbol for
 symbol against a fixed-point C model.
 The repository also holds the FEC decoder that sits behind four such lanes
-(section FEC decoder below).
+(section FEC decoder below) and the timing-skew calibration engine of the
+time-interleaved ADC (section Calibration engine below).
 
 ## Releases
 
@@ -70,17 +71,18 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, and on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`) |
-| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, after the FEC decoder's steps (`fec-test`, section FEC decoder below) |
-| `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder) |
+| `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`), and on the calibration engine's 128- and 16-symbol builds (`cal-lint`, waivers in `rtl/fr_cal_lint.vlt`) |
+| `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, after the FEC decoder's steps (`fec-test`, section FEC decoder below) and the calibration engine's (`cal-test`, section Calibration engine below) |
+| `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder, `cal-elab` for the calibration engine) |
 | `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
 | `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, after the FEC decoder's proofs (`fec-formal`) |
 | `mutants` | 32 planted one-line RTL faults on copies of `rtl/`, 30 shared among the units by size and 2 kept from the first draw, each against its quickest test or an equivalence proof (`doc/mutants.rst`), after the FEC decoder's 30 (`fec-mutants`, `doc/fec_mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
-| `pnr` | The receiver's 16-symbol build and the FEC decoder's two-lane build, each whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of each synthesized netlist in the simulator (outside CI) |
+| `pnr` | The receiver's 16-symbol build, the FEC decoder's two-lane build and the calibration engine's 128-symbol build, each whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of each synthesized netlist in the simulator (outside CI) |
 
 The receiver's RTL is listed in `rtl/fr_top_128.f` and `rtl/fr_top_16.f`, and
-the FEC decoder's in `rtl/fr_fec_top_4.f` and `rtl/fr_fec_top_2.f`. The C model and
+the FEC decoder's in `rtl/fr_fec_top_4.f` and `rtl/fr_fec_top_2.f`, and the
+calibration engine's in `rtl/fr_cal_top_128.f` and `rtl/fr_cal_top_16.f`. The C model and
 the testbench are in `dv/`, the register header for software is
 `include/fr_regs.h`, and the constraints are in `syn/`. The commands and
 versions of the synthesis, simulation, layout and equivalence tools are in
@@ -269,3 +271,94 @@ Each figure below names the make target that measured it.
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
 | FEC layout size | Weakness | The four-lane build (583,231 cells) is synthesized and timed but not laid out. The two-lane build is laid out whole, and its hold slack at the fast corner is 14.4 ps, at the write data of a deskew FIFO macro |
 | FEC netlist tests | Weakness | The synthesized two-lane netlist runs one top-level test on one seed (`fec_random_errors:1`) and the reset test. The routed netlist is checked by equivalence only. The equivalence check runs with its control rule off, because of the datapath reset synchronizer, and a data bit stuck deep in the pipeline, planted in a copy of the netlist, gave no answer within 16 minutes (a missed answer fails the target) |
+
+## Calibration engine
+
+The timing-skew calibration engine, `fr_cal_top`, is the third block of this
+repository. It sits beside one receiver on the same ADC sample bus, estimates
+how far each of the eight sub-ADCs samples early or late against its
+neighbours in time from sign agreements of time neighbours, and steers a 9-bit
+delay trim of each sub-ADC in the AFE (1/1024 UI a step) until the sampling
+instants are evenly spaced. It never touches the receiver's datapath, leaves
+the mean phase to the receiver's clock recovery, and has its own APB4 port.
+Its ports, registers, cycle and rules are specified in
+`doc/cal_interface.rst`, and its register header is `include/fr_cal_regs.h`.
+Software writes `ORDER` and sets `CTRL.ENABLE`, and every other setting works
+at its reset value.
+
+```
+                 +-------------------------------------------------------------------+
+ adc_sample ---->| SIGN: threshold a sub-ADC (median by sign-sign steps, 1/64 LSB),  |
+ 8 x 16 x 6 bit  |       sign bits, time order by ORDER, carried last sign           |
+                 |    |  128 sign bits a clock in time order                         |
+                 |    v                                                              |
+                 | CORRELATE: XNOR of time neighbours, popcount by time position,    |
+                 |            block accumulators C(0..7)                             |
+                 |    |                                                              |
+                 |    v                                                              |
+                 | UPDATE: idle, settle, gather, decide. D(k) = C(k) - C(k-1), guard |
+                 |         window, dead band, step by mode, common-mode hold -q,     |---> skew_code
+                 |         rails, codes (kept by a datapath reset)                   |     8 x 9 bit
+ apb_req/rsp <-->| REGS: settings, codes, thresholds, status, counters, snapshot of  |
+                 |       the last block's C and D                                    |
+                 +-------------------------------------------------------------------+
+```
+
+### Features
+
+The features below are built and tested at the top level in this release.
+
+| Unit | Function |
+|---|---|
+| Sign | One threshold a sub-ADC in 1/64 LSB that tracks the median of its samples by one sign-sign step a clock and never equals a sample value, the sign bits placed in time order by the block's `ORDER`, the last sign of each word carried to the next |
+| Correlate | The agreements of all 128 time neighbours of a clock, the pair across the word boundary included, counted by time position into eight block accumulators at full rate, from blocks of 1 to 2^15 clocks |
+| Update | The cycle of settle, gather and decide, acquisition and tracking modes with their own block length, step and dead band, the guard window on every `C(k)`, the common-mode hold by the rounded mean of the codes limited to the step, the rails at -256 and 255 with their count, `ENABLE`, `FREEZE` and code writes, a decide pipeline of four stages |
+| Registers | APB4 with zero wait states, settings held from each block start, live codes and thresholds, status, five saturating counters and the last block's `C` and `D` behind one snapshot command, datapath reset that keeps the codes |
+
+### Build and test
+
+`make lint`, `make test` and `make elab` take the engine with the other two
+blocks (`cal-lint`, `cal-test`, `cal-elab`). Its RTL is listed in
+`rtl/fr_cal_top_128.f` and `rtl/fr_cal_top_16.f`, its reference model and
+testbenches are in `dv/cal/`, and `make cal-synth` synthesizes the 128-symbol
+build (outside CI). `make cal-converge` runs the drift part of the convergence
+target and `make cal-loop` the loop simulation, both outside CI. `make pnr`
+lays the engine out whole at 128 symbols (`cal-pnr`).
+
+### Measured results
+
+Each figure below names the make target that measured it. The model targets
+run at 128 symbols on 8 fixed seeds with every engine setting at its reset
+value, skews drawn uniformly in 0.1 UI a sub-ADC, the sub-ADC gain and offset
+mismatch on, on the receiver's loss channel at the noise of its SER 1e-4 point
+(21.14 dB) with the sampling phase at the receiver's lock point.
+
+| Result | Figure | Target |
+|---|---|---|
+| Top-level tests, `skew_code` against the model at every edge and every APB response at every access, from random initial state with assertions on | 21 tests, 48 runs at 128 symbols and 88 at 16 in Verilator and 2 in the simulator, all passing, among them `cal_bitexact` on 8 seeds over 2^16 clocks at 128 symbols (524,736 code checks a run) | `make test` (`cal-test`) |
+| Unit testbenches of the sign and correlate units, the update unit and the register file, against references in their testbenches | 24 runs in Verilator at 16 and 8 symbols and 3 in the simulator, all passing | `make test` (`cal-test`) |
+| Model self-test against cases worked from the specification | 40,703 checks, all passing | `make test` (`fr_cal_selftest`) |
+| Convergence, skews drawn in 0.1 UI | Every residual within 1/128 UI from clock 165,522 at the latest (target 2^20), worst residual after it 4.80/1024 UI, RMS over the next 2^18 clocks at most 2.24/1024 UI (target 4/1024) | `make test` (`fr_cal_target_converge:random`) |
+| Convergence of the skew set of seven sub-ADCs at +0.1 UI and one at -0.1 UI | Within 1/128 UI from clock 263,970 at the latest, worst residual after it 5.03/1024 UI, RMS at most 1.84/1024 UI | `make test` (`fr_cal_target_converge:c2`) |
+| Drift of 1/128 UI over 2^20 clocks on every sub-ADC after convergence, each sub-ADC's sign drawn | Every residual within 5.76/1024 UI through the drift (target 8/1024) | `make cal-converge` (outside CI) |
+| Loss of the fixed-point receiver in slicer mode with the calibrated codes against no skew | -0.047 to +0.036 dB (target at most 0.1 dB). Uncalibrated: +0.98 to +8.58 dB, and one seed never reaches SER 1e-4 up to 32 dB | `make test` (`fr_cal_target_loss`) |
+| Detector on the loss, lock and MLSE channels, at the lock phase and 1/8 UI either side | Live line agreeing 0.60 to 0.73, noise alone and a period-4 line 0.50 with every block skipped, gain 0.42 to 0.49 a pair and UI, the common shift the only null vector and every other eigenvalue with a positive real part (section 9 of the specification) | `make test` (`fr_cal_target_detector`) |
+| Coexistence: a 16-symbol receiver and the engine on one AFE at -100 ppm, skews of 0.05 UI, acquisition blocks of 2^9 clocks | Both seeds bit-exact against both models, the receiver within 1/16 UI at every clock after its first lock (largest 0.040 UI), no slip, 43 and 45 updates after lock, the residual RMS from 0.050 to 0.012 UI | `make test` (`system/cal_system`) |
+| The engine's share of CI on two cores, a clean clone with an empty HOME and compiler cache (`taskset -c 6,7 make -k cal-lint cal-test cal-elab JOBS=2`, while the whole CI ran on the other six cores) | Passed in 10 min 48 s (target 15 minutes) with 160 runs, on commit 019121c, before the 12 runs of `cal_decide_edges` and `cal_long_block` joined the suite (each of them takes 0 to 4 s) | `.ci/run` (`cal-lint`, `cal-test`, `cal-elab`) |
+| Synthesis at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 12,571 cells, worst register-endpoint slack 97 ps (`fr_cal_regs`), layout estimate 81 ps | `make cal-synth` (outside CI) |
+| Layout of the 128-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, from the shared config and SDC | 14,465 cells (no macro), 2,297.7 um2 of cells in a 4,255.2 um2 core (54.0%), every net routed, 0 router DRC violations, worst setup slack 720.9 ps at WC and 1,110.9 ps at BC, worst hold slack 68.0 ps at WC and 31.1 ps at BC, flow 1.3 min and the whole target 198 s on six cores | `make pnr` (`cal-pnr`) |
+| Equivalence of the synthesized and the routed netlists to the RTL | Both proved equal (exit 0) from reset, 19 s and 20 s | `make pnr` (`cal-pnr-equiv`) |
+| Synthesized netlist in the simulator from unknown state | `cal_bitexact:1` (65,588 edges, the codes against the model at every edge) and `cal_random:1` (3,023 register transfers against the model) pass with the kit's cell models and no delays, and `tb_reset` sees `skew_code`, `pready` and `pslverr` known at every edge from reset and reads all 47 registers twice with no unknown bit | `make pnr` (`cal-pnr-netlist`) |
+
+### Known issues
+
+| Item | Kind | Reason |
+|---|---|---|
+| Engine coverage, proofs and mutants | Not built | `make coverage`, `make formal` and `make mutants` do not take the engine yet. Its coverage options are empty, its properties are checked by concurrent assertions in simulation only, and no mutant has been run |
+| Bias from interpolator code steps | Weakness | At 200 ppm the loop simulation finds the two sub-ADCs beside the word boundary within 1/1024 UI of a run at 0 ppm, below the resolution of 8 seeds, against about 0.7/1024 UI expected (section 9 of the specification). It was measured with the tracking block at 2^12 clocks, before its reset value became 2^14 |
+| Channels with strong ISI at one UI | Weakness | On the receiver's ISI scenario channel (`dv/tests/cases/tb_isi.scn`) neighbours agree 0.52 to 0.61 of the time at some positions below the reset `GUARD.LOW` of 0.5625, so every block is skipped and the codes hold |
+| Short blocks at 16 symbols | Weakness | A block of 64 pairs a position on the loss channel falls below the reset `GUARD.LOW` about one time in three, so the functional top-level tests at 16 symbols open the guard window. The guard tests run at the reset window with 1,024 pairs |
+| Threshold upper limit | Not testable | A threshold rises only while a sample lies above it, so it never passes 1,984 and the limit of 2,047 of section 5.1 of the specification is never reached. The RTL holds no logic for it and asserts that it is never needed |
+| Unit testbenches | Weakness | Each unit testbench was written with its unit from the same reading of the specification. The top-level tests and the system test check the engine against the model, which was written from the specification alone |
+| System test coverage | Weakness | The system test runs the engine in acquisition mode at -100 ppm only. Tracking, `FREEZE`, code writes, resets under traffic, drift, mismatch and a positive ppm are run against the model alone in the top-level tests |
+| True phase with skew | Weakness | The receiver model's true-phase search copies the channel without its skews and codes, so the receiver's tests and the system test measure phase against the mean instant without them. The system test takes its residuals from the channel's own instants |
