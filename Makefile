@@ -743,6 +743,6 @@ include dv/cal/cal.mk
 lint: fec-lint cal-lint
 test: fec-test cal-test
 elab: fec-elab cal-elab
-formal: fec-formal
-coverage: fec-coverage
+formal: fec-formal cal-formal
+coverage: fec-coverage cal-coverage
 mutants: fec-mutants

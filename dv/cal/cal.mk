@@ -73,8 +73,10 @@ CAL_TEST_LABELS += $(1)
 endef
 
 # Each run names its own coverage file, which a build without coverage ignores
-# Coverage options of a build, none until the engine's coverage step lands
-CAL_COVER_OPTS =
+# Coverage options of a build, for the builds that dv/cal/cover/cover.mk
+# measures
+CAL_COVER_OPTS = $(if $(filter $(1),$(CAL_COVER_BUILDS)),--coverage-line --coverage-user \
+                   -f $(CAL_COVER_LIST))
 
 CAL_COVER_RUN = +verilator+coverage+file+$(CAL_COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
@@ -111,12 +113,14 @@ CAL_UNIT_BENCH = $(foreach size,16 8,$(eval $(call CAL_UNIT_SIZE,$(1),$(2),$(siz
   $(eval $(call CAL_TEST_RULE,sim/$(1)16:1,$(call cal_unit_list,$(1)),PASS $(2),\
     $(call SIM_UNIT,$(2),$(call cal_unit_list,$(1)),,,$(CAL_UNIT_DEFINES_16),1,+seed=1)))
 
+-include dv/cal/cover/cover.mk
 -include dv/cal/model/model.mk
 -include dv/cal/targets/targets.mk
 -include dv/cal/tb/tests.mk
 -include dv/cal/system/system.mk
 -include $(wildcard dv/cal/unit/*/*.mk)
 -include dv/cal/pnr.mk
+-include dv/cal/formal/formal.mk
 
 cal-test-graph: $(CAL_TEST_BUILDS) $(addprefix cal-run/,$(subst :,.,$(CAL_TEST_LABELS)))
 
