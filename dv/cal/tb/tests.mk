@@ -14,10 +14,6 @@ CAL_TB_DIR     = $(CAL_BUILD)/tb$(1)
 CAL_TB_BINARY  = $(CAL_BUILD)/tb$(1)/Vtb
 CAL_TB_STAMP   = $(CAL_TEST_DIR)/tb$(1).built
 
-# Coverage options of a build, by its name (tb128, tb16), taken when the
-# build runs
-CAL_COVER_OPTS ?=
-
 # The runtime library is compiled at the receiver's level, so that the
 # compiler cache serves the repeats
 CAL_TB_OPT ?= -O1
