@@ -74,8 +74,8 @@ make lint test elab coverage formal mutants
 | `lint` | Verilator `-Wall` and slang on the 128- and 16-symbol builds, with the waivers in `rtl/fr_lint.vlt`, on the FEC decoder's 4- and 2-lane builds (`fec-lint`, waivers in `rtl/fr_fec_lint.vlt`), and on the calibration engine's 128- and 16-symbol builds (`cal-lint`, waivers in `rtl/fr_cal_lint.vlt`) |
 | `test` | DFE, slip stage, MLSE, adaptation, histogram and counters unit testbenches, C-only model targets, the top-level testbench at 16 symbols in Verilator and at 128 symbols in the simulator (as are the 128-symbol adaptation and histogram benches), a set of top-level and unit testbench runs in the simulator, after the FEC decoder's steps (`fec-test`, section FEC decoder below) and the calibration engine's (`cal-test`, section Calibration engine below) |
 | `elab` | Synthesis reads both builds of each block and refuses latches, combinational loops, undriven and multiply driven nets (`fec-elab` for the FEC decoder, `cal-elab` for the calibration engine) |
-| `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit |
-| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, after the FEC decoder's proofs (`fec-formal`) |
+| `coverage` | Line and branch coverage of every RTL file and the cover points bound from `dv/cover/`, merged over the Verilator runs of `make test` of the 16-symbol top level and the unit testbenches (the 128-symbol top level runs without coverage). It fails below 90% of lines or branches in any file, and on a cover point with no hit. The FEC decoder's (`fec-coverage`) and the calibration engine's (`cal-coverage`, `dv/cal/cover/`) are measured the same way over their own runs |
+| `formal` | Every proof in `dv/formal/`: DFE resolver, slip stage and ingress slip flags at 4 symbols, histogram counts, detector delay, one MLSE add-compare-select step and the ranges of its branch terms, the monitor counters at their shipped widths, and the DFE threshold lead at 4 symbols, after the FEC decoder's proofs (`fec-formal`), and the calibration engine's proofs at 8 symbols (`cal-formal`, `dv/cal/formal/`) |
 | `mutants` | 32 planted one-line RTL faults on copies of `rtl/`, 30 shared among the units by size and 2 kept from the first draw, each against its quickest test or an equivalence proof (`doc/mutants.rst`), after the FEC decoder's 30 (`fec-mutants`, `doc/fec_mutants.rst`) |
 | `synth` | Synthesis of the 128-symbol build at the ASAP7 slow corner with a per-unit report, or of the 16-symbol build with `SYNTH_SIZE=16` (outside CI) |
 | `pnr` | The receiver's 16-symbol build, the FEC decoder's two-lane build and the calibration engine's 128-symbol build, each whole, through synthesis and the OpenROAD flow scripts from `syn/config.mk` and the same SDC, at the WC and BC corners, the check of the flow's reports, the equivalence of the synthesized and routed netlists to the RTL, and two tests of each synthesized netlist in the simulator (outside CI) |
@@ -317,8 +317,10 @@ The features below are built and tested at the top level in this release.
 
 ### Build and test
 
-`make lint`, `make test` and `make elab` take the engine with the other two
-blocks (`cal-lint`, `cal-test`, `cal-elab`). Its RTL is listed in
+`make lint`, `make test`, `make elab`, `make coverage` and `make formal` take
+the engine with the other two blocks (`cal-lint`, `cal-test`, `cal-elab`,
+`cal-coverage`, `cal-formal`), and `make mutants` does not yet. The engine's
+test plan, with its cover points, is `doc/cal_test_plan.rst`. Its RTL is listed in
 `rtl/fr_cal_top_128.f` and `rtl/fr_cal_top_16.f`, its reference model and
 testbenches are in `dv/cal/`, and `make cal-synth` synthesizes the 128-symbol
 build (outside CI). `make cal-converge` runs the drift part of the convergence
@@ -341,10 +343,16 @@ mismatch on, on the receiver's loss channel at the noise of its SER 1e-4 point
 | Convergence, skews drawn in 0.1 UI | Every residual within 1/128 UI from clock 165,522 at the latest (target 2^20), worst residual after it 4.80/1024 UI, RMS over the next 2^18 clocks at most 2.24/1024 UI (target 4/1024) | `make test` (`fr_cal_target_converge:random`) |
 | Convergence of the skew set of seven sub-ADCs at +0.1 UI and one at -0.1 UI | Within 1/128 UI from clock 263,970 at the latest, worst residual after it 5.03/1024 UI, RMS at most 1.84/1024 UI | `make test` (`fr_cal_target_converge:c2`) |
 | Drift of 1/128 UI over 2^20 clocks on every sub-ADC after convergence, each sub-ADC's sign drawn | Every residual within 5.76/1024 UI through the drift (target 8/1024) | `make cal-converge` (outside CI) |
+| Convergence in the loop simulation, the receiver's fixed-point model with its clock recovery closed beside the engine, at +200, -200 and 0 ppm | 24 of 24 runs within 1/128 UI from clock 247,562 at the latest, worst residual after it 5.20/1024 UI, RMS at most 2.41/1024 UI. Run with the present reset values in two halves of four seeds by the target's program, not by one call of the make target | `make cal-loop` (outside CI) |
 | Loss of the fixed-point receiver in slicer mode with the calibrated codes against no skew | -0.047 to +0.036 dB (target at most 0.1 dB). Uncalibrated: +0.98 to +8.58 dB, and one seed never reaches SER 1e-4 up to 32 dB | `make test` (`fr_cal_target_loss`) |
 | Detector on the loss, lock and MLSE channels, at the lock phase and 1/8 UI either side | Live line agreeing 0.60 to 0.73, noise alone and a period-4 line 0.50 with every block skipped, gain 0.42 to 0.49 a pair and UI, the common shift the only null vector and every other eigenvalue with a positive real part (section 9 of the specification) | `make test` (`fr_cal_target_detector`) |
 | Coexistence: a 16-symbol receiver and the engine on one AFE at -100 ppm, skews of 0.05 UI, acquisition blocks of 2^9 clocks | Both seeds bit-exact against both models, the receiver within 1/16 UI at every clock after its first lock (largest 0.040 UI), no slip, 43 and 45 updates after lock, the residual RMS from 0.050 to 0.012 UI | `make test` (`system/cal_system`) |
 | The engine's share of CI on two cores, a clean clone with an empty HOME and compiler cache (`taskset -c 6,7 make -k cal-lint cal-test cal-elab JOBS=2`, while the whole CI ran on the other six cores) | Passed in 10 min 48 s (target 15 minutes) with 160 runs, on commit 019121c, before the 12 runs of `cal_decide_edges` and `cal_long_block` joined the suite (each of them takes 0 to 4 s) | `.ci/run` (`cal-lint`, `cal-test`, `cal-elab`) |
+| Line and branch coverage, merged over the Verilator runs of `cal-test` at both sizes and of the unit testbenches | 435 of 435 lines and 117 of 118 branches (the one miss the saturation of a 32-bit counter, in `fr_cal_regs.sv`), every file at or above 98.1%, after the exclusions of `dv/cal/cover/exclusions`, and 26 of 26 cover points hit | `make coverage` (`cal-coverage`) |
+| Every agreement bit of a taken word counted once in its block and none of another word, the pair across the word boundary included, at 8 symbols in 4 groups | Proved by k-induction (depth 6), with a cover task | `make formal` (`cal-formal`, `count`) |
+| Every new code within -256 to 255 without wrapping | Proved by k-induction (depth 1), with a cover task | `make formal` (`cal-formal`, `code`) |
+| With the engine enabled, not frozen and the guard met, an update within `SETTLE + 2^BLOCK_LOG2 + 8` edges of the start or of the last update | Proved by k-induction (depth 2) with the settings free over their widths, with a cover task that reaches the bound | `make formal` (`cal-formal`, `progress`) |
+| The code sum within `GROUPS/2` after every update from a start inside it (C3) | Undecided: no solver finished within 300 s, so the proof runs outside CI and fails. Checked in simulation by the assertion `a_sum_bound` | `make cal-formal-sum` (outside CI) |
 | Synthesis at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 12,571 cells, worst register-endpoint slack 97 ps (`fr_cal_regs`), layout estimate 81 ps | `make cal-synth` (outside CI) |
 | Layout of the 128-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, delays on every port, from the shared config and SDC | 14,465 cells (no macro), 2,297.7 um2 of cells in a 4,255.2 um2 core (54.0%), every net routed, 0 router DRC violations, worst setup slack 720.9 ps at WC and 1,110.9 ps at BC, worst hold slack 68.0 ps at WC and 31.1 ps at BC, flow 1.3 min and the whole target 198 s on six cores | `make pnr` (`cal-pnr`) |
 | Equivalence of the synthesized and the routed netlists to the RTL | Both proved equal (exit 0) from reset, 19 s and 20 s | `make pnr` (`cal-pnr-equiv`) |
@@ -354,7 +362,10 @@ mismatch on, on the receiver's loss channel at the noise of its SER 1e-4 point
 
 | Item | Kind | Reason |
 |---|---|---|
-| Engine coverage, proofs and mutants | Not built | `make coverage`, `make formal` and `make mutants` do not take the engine yet. Its coverage options are empty, its properties are checked by concurrent assertions in simulation only, and no mutant has been run |
+| Engine mutants | Not built | `make mutants` does not take the engine yet, and no mutant of it has been drawn or run |
+| Code sum proof | Undecided | The proof of the sum bound (C3) ends undecided at its 300 s limit with every solver tried, so it runs outside CI in `make cal-formal-sum` and fails there. The bound is checked in simulation by `a_sum_bound` |
+| Proved properties in simulation | Weakness | Three properties of the proof harnesses (`a_block_counts`, `a_codes_limited_exact`, `a_update_comes`) are written as concurrent assertions in the harnesses only and are not yet run in any testbench |
+| Counter saturation in coverage | Weakness | No measured run reaches the saturation of a 32-bit monitor counter through its add, so that branch of `fr_cal_regs.sv` is missed. The register unit testbench takes the counters to the limit by forcing them |
 | Bias from interpolator code steps | Weakness | At 200 ppm the loop simulation finds the two sub-ADCs beside the word boundary within 1/1024 UI of a run at 0 ppm, below the resolution of 8 seeds, against about 0.7/1024 UI expected (section 9 of the specification). It was measured with the tracking block at 2^12 clocks, before its reset value became 2^14 |
 | Channels with strong ISI at one UI | Weakness | On the receiver's ISI scenario channel (`dv/tests/cases/tb_isi.scn`) neighbours agree 0.52 to 0.61 of the time at some positions below the reset `GUARD.LOW` of 0.5625, so every block is skipped and the codes hold |
 | Short blocks at 16 symbols | Weakness | A block of 64 pairs a position on the loss channel falls below the reset `GUARD.LOW` about one time in three, so the functional top-level tests at 16 symbols open the guard window. The guard tests run at the reset window with 1,024 pairs |
