@@ -72,12 +72,12 @@ cal-run/$(subst :,.,$(1)): $(2)
 CAL_TEST_LABELS += $(1)
 endef
 
-# Each run names its own coverage file, which a build without coverage ignores
 # Coverage options of a build, for the builds that dv/cal/cover/cover.mk
 # measures
 CAL_COVER_OPTS = $(if $(filter $(1),$(CAL_COVER_BUILDS)),--coverage-line --coverage-user \
                    -f $(CAL_COVER_LIST))
 
+# Each run names its own coverage file, which a build without coverage ignores
 CAL_COVER_RUN = +verilator+coverage+file+$(CAL_COVER_DATA)/$(subst :,_,$(subst /,_,$(1))).dat
 
 # $(call CAL_UNIT_BENCH,NAME,TOP,SEEDS): the unit testbench TOP of
