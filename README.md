@@ -348,6 +348,7 @@ mismatch on, on the receiver's loss channel at the noise of its SER 1e-4 point
 | Detector on the loss, lock and MLSE channels, at the lock phase and 1/8 UI either side | Live line agreeing 0.60 to 0.73, noise alone and a period-4 line 0.50 with every block skipped, gain 0.42 to 0.49 a pair and UI, the common shift the only null vector and every other eigenvalue with a positive real part (section 9 of the specification) | `make test` (`fr_cal_target_detector`) |
 | Coexistence: a 16-symbol receiver and the engine on one AFE at -100 ppm, skews of 0.05 UI, acquisition blocks of 2^9 clocks | Both seeds bit-exact against both models, the receiver within 1/16 UI at every clock after its first lock (largest 0.040 UI), no slip, 43 and 45 updates after lock, the residual RMS from 0.050 to 0.012 UI | `make test` (`system/cal_system`) |
 | The engine's share of CI on two cores, a clean clone with an empty HOME and compiler cache (`taskset -c 6,7 make -k cal-lint cal-test cal-elab cal-coverage cal-formal JOBS=2`, while the whole CI of an earlier commit ran on the other six cores), commit a46fb0c | Passed in 10 min 29 s (target 15 minutes): 172 runs, the coverage report and 6 proof tasks | `.ci/run` (`cal-lint`, `cal-test`, `cal-elab`, `cal-coverage`, `cal-formal`) |
+| The whole CI on a clean clone, six cores (`taskset -c 0-5`, 6 jobs, empty HOME and compiler cache), commit 019121c, while other builds and model runs used the same cores | Passed in 63 min 48 s: receiver 436 runs, FEC top level 251, decoder unit 101, the other FEC benches 34, the engine 160 runs, coverage 100% of the receiver's and the FEC decoder's lines and branches, every proof, mutants 29 killed, 1 proved, 2 waived and 24 killed, 4 proved, 2 waived. The commit came before the engine's coverage, proofs and 12 more top-level runs joined CI, which the engine's two-core run above covers | `.ci/run` |
 | Line and branch coverage, merged over the Verilator runs of `cal-test` at both sizes and of the unit testbenches | 435 of 435 lines and 117 of 118 branches (the one miss the saturation of a 32-bit counter, in `fr_cal_regs.sv`), every file at or above 98.1%, after the exclusions of `dv/cal/cover/exclusions`, and 26 of 26 cover points hit | `make coverage` (`cal-coverage`) |
 | Every agreement bit of a taken word counted once in its block and none of another word, the pair across the word boundary included, at 8 symbols in 4 groups | Proved by k-induction (depth 6), with a cover task | `make formal` (`cal-formal`, `count`) |
 | Every new code within -256 to 255 without wrapping | Proved by k-induction (depth 1), with a cover task | `make formal` (`cal-formal`, `code`) |
