@@ -155,7 +155,10 @@ the ADC samples are ignored and the controller is idle.
   datapath. The first ADC word accepted is the one captured at edge ``E+3``
   (``RELEASE_LATENCY``). On release every threshold is 0, the pipeline holds
   zeros, the controller is idle with an update count of 0, and the cycle
-  starts as at a set of ``ENABLE`` (section 6.1).
+  starts as at a set of ``ENABLE`` (section 6.1), with rule 1 holding the
+  phase idle up to edge ``E + 2``, so with ``ENABLE`` set the first block
+  starts at ``E + SETTLE + 4``. After ``rst_n`` the datapath leaves reset as
+  after a release that lands at the second edge after ``rst_n`` rises.
 - A read of ``STATUS`` that lands at edge ``E+2`` or earlier after a clear
   shows ``DP_IN_RESET`` as 1, and one at ``E+3`` or later shows 0. After a
   set landing at ``E`` a read at ``E+1`` or later shows 1.

@@ -56,8 +56,9 @@ The block is built at the sizes in the following table from the same source.
 The clock is 415.04 MHz. Timing in this document is counted in rising edges
 of ``clk``. A lane word is *accepted at edge t* when ``lane_valid[p]`` is high
 at edge ``t``, an output word is *presented at edge t* when ``fec_valid`` is
-high at edge ``t``, and a register write *lands at edge E* when ``psel``,
-``penable`` and ``pready`` are high at edge ``E``.
+high at edge ``t`` (as edge ``t`` samples it, set at edge ``t - 1``), and a
+register write *lands at edge E* when ``psel``, ``penable`` and ``pready`` are
+high at edge ``E``.
 
 2 Ports
 =======
@@ -106,7 +107,8 @@ and ``fr_pkg::fr_apb_rsp_t``. The ports are listed in the following table.
    * - ``fec_marker``
      - out
      - 1
-     - With ``fec_start``, the pair begins with the marker group
+     - High with ``fec_start`` when the pair begins with the marker group,
+       and 0 on the pair's other words
    * - ``fec_uncorrectable``
      - out
      - 2
@@ -135,6 +137,9 @@ every pair inside the decoder are dropped at once, so the pair being presented
 can end with fewer than ``PAIR_WORDS`` words after its ``fec_start``. A
 downstream block must treat such a pair as lost. ``pready`` is low while
 ``rst_n`` is low and for the two edges of its synchronizer after release.
+The first lane word accepted after a release that lands at edge ``E`` is the
+one at edge ``E + 3``, and after ``rst_n`` the one at the fifth edge after it
+rises.
 The counters and their snapshot keep their values through a datapath reset.
 After either reset every lane starts in search with the settings as they
 stand at release.
@@ -206,7 +211,8 @@ Each physical lane has its own marker lock, which sees the lane's valid words
 only. Its marker period is ``P = AM_PERIOD x 10880 / LANES`` bits. A marker
 that starts at bit ``o`` of a word ends in the next word when ``o`` is 137 or
 more, so every marker check sees 375 bits of two valid words and is made when
-the second of them is accepted.
+the second of them is accepted. A slip check at an offset below ``SLIP_BITS``
+also sees the end of the word before.
 
 - **Search.** In each word, the lock looks for an exact match of the 40-bit
   sync field at every bit offset 0 to 255, and takes the lowest offset whose
@@ -226,7 +232,8 @@ the second of them is accepted.
   marker counts one mismatch. If the sync field matches exactly at an offset
   of 1 to ``SLIP_BITS`` bits before or after the expected one, the marker is a
   *slip* and the lane returns to search at once. Otherwise ``MARKER.LOSS`` bad
-  markers in a row return it to search. Either way one lock loss is counted.
+  markers in a row return it to search. Either way one lock loss is counted,
+  and the search resumes as in confirm.
 
 Tags of a locked lane are therefore exactly ``P`` bits apart with consecutive
 counts. A lane's FIFO address counts its valid words modulo ``FIFO_DEPTH``
@@ -334,6 +341,11 @@ word is presented until the first word of the next alignment. Every aligned
 word presented before it belongs to the alignment that ended. A search command
 returns a lock to search from any state without counting a lock loss.
 
+An uncorrectable run ends alignment at the edge before the first word of its
+last pair is presented. A pair whose last word would be presented at edge
+``X + DECODE_LATENCY + 1`` or earlier, ``X`` the edge at which the end is
+decided, is presented in full.
+
 5.5 Protocol model results
 --------------------------
 
@@ -434,8 +446,12 @@ pair's counts land ``COUNT_LATENCY`` clocks after its last word is presented,
 because the bit counts need the error values of every word. A lane event's
 count (a bad marker, a lock loss or a slip) lands ``LANE_COUNT_LATENCY`` edges
 after the edge at which the lane word that completes the marker's window is
-accepted (section 9). A pair cut short by a reset is not counted. The counters
-are listed in the following table.
+accepted (section 9). A pair cut short by a reset is not counted. A datapath
+reset that lands at edge ``E`` also drops every count that would land after
+edge ``E + 1``, so the pair whose last word is presented at ``E`` is not
+counted. A ``RESTART`` that lands at edge ``E`` drops the lane events whose
+counts would land after edge ``E + 3``. The counters are listed in the
+following table.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -598,6 +614,8 @@ the C header ``include/fr_fec_regs.h`` gives the same names.
 ----------------------
 
 The outcome is fixed wherever two requests meet on one register or resource.
+A ``RESTART`` that lands at edge ``E`` acts at edge ``E + 1``, which is its
+clock here and in sections 5.2 and 5.4.
 
 - A count that lands at the edge of a snapshot is not in that snapshot and is
   kept in the counter.
@@ -626,8 +644,8 @@ The latencies in the following table are fixed. ``DECODE_LATENCY`` is
 
    * - Path
      - Clocks
-   * - Last decoder word of a pair to its last output word
-     - ``DECODE_LATENCY``
+   * - Last decoder word of a pair to its last output word (``DECODE_LATENCY``)
+     - 36 at four lanes, 52 at two
    * - Last output word of a pair to its counts (``COUNT_LATENCY``)
      - 2
    * - Lane word that completes a marker's window to the counts of its lane
@@ -639,6 +657,9 @@ register of the lock's events and the register of the counters' increments,
 so every counter adds from a flop. A snapshot that lands at edge ``A + 6``,
 where ``A`` is the edge at which the word is accepted, does not hold the count,
 and one that lands at edge ``A + 7`` does.
+
+An alignment loss or a skew error lands in its counter two edges after the
+edge at which the alignment ends or the attempt fails.
 
 10 Errors, limits and mode changes
 ==================================

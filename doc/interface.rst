@@ -192,7 +192,7 @@ while the datapath is in reset. The loop budget of section 9 assumes an
 ``AFE_LATENCY`` of 2, and each further clock of latency costs the loop phase
 margin. No slip applies to a word captured while
 the datapath is in reset or to the first word accepted after a release, which
-has no accepted word before it.
+has no accepted word before it, and such a slip is not counted.
 
 5 Number formats
 ================
@@ -271,7 +271,8 @@ only when its register was written since the previous APPLY (any byte) and
 the field's adaptation is disabled. A field whose adaptation is enabled keeps
 its live value through an APPLY, and a disabled field whose register was not
 written keeps its frozen value. The thresholds count as adapted while
-``LEVEL_EN`` is 1. Writes that change nothing still mark the register.
+``LEVEL_EN`` is 1. Writes that change nothing still mark the register. A
+write with no byte strobe set marks nothing.
 
 6.2 Ingress
 -----------
@@ -719,9 +720,10 @@ edge ``t+6`` up to that edge. Samples that follow one another on one RAM word
 are counted in full.
 
 A ``HIST_CTRL.CLEAR`` that lands at edge ``E`` stops new samples from edge
-``E`` on. The clear starts at the first edge ``C > E`` at which no sample is
-in flight, writes zero to RAM word ``w`` of every RAM at edge ``C + w`` for
-``w = 0 .. 127``, and samples may enter again from edge ``C + 128``.
+``E`` on. The clear starts at the first edge ``C`` after both ``E`` and the
+edge at which the last sample in flight is counted, writes zero to RAM word
+``w`` of every RAM at edge ``C + w`` for ``w = 0 .. 127``, and samples may
+enter again from edge ``C + 128``.
 ``HIST_STATUS.BUSY`` is 1 while a sample is in flight or a clear is pending or
 running. ``rst_n`` leaves a clear pending, which starts at the first edge ``C``
 at which an APB transfer can land after the reset, so every bin reads 0 after
@@ -747,7 +749,8 @@ valid word in PAM4 and ``SYMBOLS`` in NRZ (by the word's mode). The sequence is
 
 - Seeding. The bits of each valid word are shifted into a 31-bit history.
   When at least 31 bits have been taken since seeding began, the checker is
-  locked from the next word on. Seeding words are not counted.
+  locked from the next word on. The state after a seeding word that brings the
+  31st bit is locked. Seeding words are not counted.
 - Locked. The checker predicts each valid word from its history, counts the
   word's bits in ``CNT_PRBS_BITS`` and the mismatches in ``CNT_PRBS_ERR``, and
   extends its history with the predicted bits, not the received ones. A word

@@ -223,7 +223,7 @@ Each figure below names the make target that measured it.
 | Random errors of 0 to 15 symbols a codeword | Every codeword corrected | `make test` (`fec_random_errors`) |
 | 16 to 40 symbol errors | Every decoded codeword re-encoded and checked against the distance rule, flagged uncorrectable otherwise | `make test` (`fec_many_errors`, and `count_high` of the decoder unit testbench) |
 | Single-lane bursts | Every burst of 15 units (291 bits) corrected, one of 16 units (292 bits) flagged | `make test` (`fec_burst`) |
-| Latency from the lane word with a pair's last bit to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
+| Latency from the lane word that completes a pair's last read window to its last output word, lanes valid every clock | 47 clocks at 4 lanes and 63 at 2, constant in every run (the decoder's share is `DECODE_LATENCY`, 36 and 52) | `make test` (`fec_latency`) |
 | Decoder core at full rate, a decoder word every clock, 10 tests on 8 seeds at 4 lanes and 2 at 2 lanes | 101 runs pass: syndromes, register length and degree of lambda, the decision and every error value against the injected ones, every output word, every stated latency | `make test` (`fec-test-unit`) |
 | Four receivers at 16 symbols a clock, each locked on its own channel (-200 to -20 ppm, noise, a random start phase, skew and lane order), carrying the model's encoded lane streams into the decoder at 4 lanes | Every output word equal to the pair sent and to the model's decoding of the pair received, counters and lane status as expected, 41 pairs checked a run. The same run also passes with every register of the five blocks started unknown | `make test` (`fec_system`) |
 | The same chain with, once aligned, markers corrupted within `MARKER.TOLERANCE` (3 bits) and beyond it (4 bits, once and twice in a row), single-lane bursts of 300 to 320 bits, and a `RESTART` while a pair is presented | No mismatch counted within the tolerance and one for each marker beyond it, no lock or alignment lost, bursts of 15 + 15 symbols corrected and of 16 symbols flagged as the model decodes them, the pair being presented at the `RESTART` left in full and alignment found again within six marker periods | `make test` (`fec_system_events`) |
@@ -262,8 +262,8 @@ Each figure below names the make target that measured it.
 | FEC mutant tests | Weakness | The FEC mutants run their tests in the simulator in four states, not in Verilator from a random start state, and `sim/deskew4:1` is not itself a run of `make fec-test` |
 | FEC proofs of mutants | Weakness | A failing lock-step proof can end as an error of the proof tool instead of a failure with a trace. It is never counted as a pass. The proofs of mutants 2 and 13 are k-induction at depth 4 (13 with invariants added to its harness), so a fault that first shows more than 4 steps after reset ends as an undecided proof, also never a pass, rather than as a trace. The proofs assume that two unreset flops of one copy with the same input start equal |
 | Tags at the latency limit | Weakness | Tags at the 30-clock limit and one clock over it are driven only in the deskew unit bench, because the lock's tag latency at the top level is fixed. Over the limit the specification fixes only the attempt, so the bench checks that and reports the words, and it turns the deskew's own assertions off for that case because `a_start_fill_nonzero` fires there |
-| Lane events against a restart | Not tested | A bad marker, lock loss or slip whose count is still on its way (between `A` and `A + 6`) when `RESTART` or a datapath reset reaches the lock is counted by the model. The specification does not say whether it lands, and no test meets it at an exact edge. `fec_count_edge` runs with lanes at full rate only |
-| Skew error and alignment loss count edges | Weakness | The specification gives no latency for `CNT_SKEW_ERR` and `CNT_ALIGN_LOSS`, so the model accepts each within 28 edges of its cause |
+| Lane events against a restart | Not tested | A `RESTART` drops the count of a bad marker, lock loss or slip that would land more than three edges after it, and a datapath reset one that would land more than one edge after it (section 7 of the specification). The model counts these events, and no test meets one at an exact edge. `fec_count_edge` runs with lanes at full rate only |
+| Skew error and alignment loss count edges | Weakness | The model accepts each count of `CNT_SKEW_ERR` and `CNT_ALIGN_LOSS` anywhere within 28 edges of its cause, so the top-level tests do not check the two-edge latency of section 9 of the specification |
 | End of alignment after a lane event | Weakness | `fec_align_loss_words` requires one fixed delay from a lane's bad marker to the end of alignment (6 edges seen at every end), which the specification bounds only by the tag latency limit |
 | Overflow edge in the model | Weakness | The model counts each FIFO as the deskew does (section 5.4 of the specification), but it ends the alignment within its guard window of the overflow, not at the exact edge. The exact edge is checked in the deskew unit bench. Its status query of held words still reports the count before that change, and is used only to place valid gaps |
 | System test coverage of the line | Weakness | The system test injects random symbol errors, single-lane bursts and corrupted markers within and beyond `MARKER.TOLERANCE` (seed 2 only), but no line slips, no run of bad markers up to `MARKER.LOSS` and no bad, good, bad sequence. Its skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
