@@ -23,10 +23,6 @@ export VERILOG_FILES       = $(FR_NETLIST)
 export SYNTH_NETLIST_FILES = $(FR_NETLIST)
 export SDC_FILE            = $(FR_SYN_DIR)/fr_top.sdc
 
-# The reset nets are buffered from placement on, so recovery and removal are
-# timed at the reset pins as well.
-export FR_RESET_TREE       = 1
-
 # ----------------------------------------------------------------------------
 # Register file macros
 # ----------------------------------------------------------------------------
@@ -55,6 +51,26 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
 export MACRO_PLACE_HALO    = 2 2
 export MACRO_PLACEMENT_TCL = $(abspath $(FR_MACROS))
+
+# ----------------------------------------------------------------------------
+# Timing
+# ----------------------------------------------------------------------------
+# The reset nets are buffered from placement on, so recovery and removal are
+# timed at the reset pins as well.
+export FR_RESET_TREE       = 1
+
+# Every stage that times or repairs the layout follows the clear arcs, so the
+# paths from the datapath reset register through the reset tree to data pins
+# and ports are timed and repaired like any other.
+FR_CLEAR_ARCS              = $(FR_SYN_DIR)/clear_arcs.tcl
+export PRE_FLOORPLAN_TCL                = $(FR_CLEAR_ARCS)
+export PRE_GLOBAL_PLACE_TCL             = $(FR_CLEAR_ARCS)
+export PRE_RESIZE_TCL                   = $(FR_CLEAR_ARCS)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(FR_CLEAR_ARCS)
+export PRE_CTS_TCL                      = $(FR_CLEAR_ARCS)
+export PRE_GLOBAL_ROUTE_TCL             = $(FR_CLEAR_ARCS)
+export PRE_DETAIL_ROUTE_TCL             = $(FR_CLEAR_ARCS)
+export PRE_FINAL_REPORT_TCL             = $(FR_CLEAR_ARCS)
 
 # ----------------------------------------------------------------------------
 # Reports

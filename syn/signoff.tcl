@@ -71,26 +71,67 @@ puts $signoff "unrouted_nets $unrouted"
 # ----------------------------------------------------------------------------
 # Slack by corner
 # ----------------------------------------------------------------------------
+# The worst path of the given kind over every path group, as slack and
+# endpoint, or none
+proc worst_path {args} {
+  set paths [find_timing_paths {*}$args -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  set worst 1e30
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$slack < $worst} {
+      set worst $slack
+      set endpoint [get_full_name [get_property $path endpoint]]
+    }
+  }
+  return "[format %.1f $worst] $endpoint"
+}
+
 # Each corner gives the worst setup (max) and hold (min) path over every
-# endpoint, reset pins included.
+# endpoint, reset pins and paths through clear arcs included.
 puts $signoff "section slack"
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
-    if {[llength $paths] == 0} {
-      puts $signoff "slack_ps $corner $delay none"
-      continue
-    }
-    set worst 1e30
-    foreach path $paths {
-      set slack [get_property $path slack]
-      if {$slack < $worst} {
-        set worst $slack
-        set endpoint [get_full_name [get_property $path endpoint]]
-      }
-    }
-    puts $signoff "slack_ps $corner $delay [format %.1f $worst] $endpoint"
+    puts $signoff "slack_ps $corner $delay [worst_path -path_delay $delay -corner $corner]"
   }
 }
+
+# ----------------------------------------------------------------------------
+# Ports
+# ----------------------------------------------------------------------------
+# The worst path from the inputs and to the outputs, each corner, against the
+# smallest and largest port delays of the constraints.
+puts $signoff "section ports"
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    puts $signoff "port_slack_ps $corner $delay inputs [worst_path -from [all_inputs -no_clocks] -path_delay $delay -corner $corner]"
+    puts $signoff "port_slack_ps $corner $delay outputs [worst_path -to [all_outputs] -path_delay $delay -corner $corner]"
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Resets
+# ----------------------------------------------------------------------------
+# rst_n may reach the flops only through the system reset synchronizer, whose
+# paths the constraints cut, so no timed path starts at it. The datapath reset
+# asserts through the clear arc of its synchronizer's chain and then through
+# the clear arcs of the datapath flops, and those paths end at data pins and
+# ports.
+set reset_paths [find_timing_paths -from [get_ports rst_n] -path_delay min_max \
+                   -group_path_count 100 -endpoint_path_count 1]
+puts $signoff "section reset"
+puts $signoff "clear_arcs $::sta_preset_clear_arcs_enabled"
+puts $signoff "rst_n_paths [llength $reset_paths]"
+
+set dp_clears  [get_pins {u_dp_reset.chain*/RESETN}]
+set dp_outputs [get_pins {u_dp_reset.chain*/QN}]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    puts $signoff "clear_slack_ps $corner $delay [worst_path -through $dp_clears -through $dp_outputs -path_delay $delay -corner $corner]"
+  }
+}
+
 puts $signoff "section end"
 close $signoff
