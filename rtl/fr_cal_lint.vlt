@@ -5,8 +5,9 @@
 
 `verilator_config
 
-// Assertions sample the asynchronous resets, and the register slave takes the
-// synchronized reset as its ready flag
+// Each synchronizer chain shifts as data and its last stage clears the flops
+// behind it. The register slave takes the synchronized reset as its ready
+// flag, STATUS reads the datapath reset, and assertions disable on the resets
 lint_off -rule SYNCASYNCNET
 
 // The packages serve every unit, the testbench and the model, and each reads

@@ -5,7 +5,9 @@
 
 `verilator_config
 
-// Assertions disable on the asynchronous reset, which is also a data input
+// Each synchronizer chain shifts as data and its last stage clears the flops
+// behind it. The register slave takes the synchronized reset as its ready
+// flag, STATUS reads the datapath reset, and assertions disable on the resets
 lint_off -rule SYNCASYNCNET
 
 // Latencies and formats of the package are also read by the testbench

@@ -21,9 +21,7 @@ module fr_reset_sync #(
     end
   end
 
-  // The input gates the output as well, so the reset holds by level even where
-  // the chain has not yet seen an edge of its own.
-  assign rst_n_out = chain[STAGES-1] & rst_n_in;
+  assign rst_n_out = chain[STAGES-1];
 
   // --------------------------------------------------------------------------
   // Assertions
