@@ -138,8 +138,14 @@ module fr_tb_reset;
     errors   = 0;
     reads    = 0;
     watching = 1'b0;
-    rst_n    = 1'b0;
+    rst_n    = 1'b1;
     apb_idle();
+
+    // rst_n falls after time 0, so that the synchronizer clears on an edge.
+    // It falls in a thread of its own, and the edges below count from time 0.
+    fork
+      #(CLOCK_PERIOD / 4) rst_n = 1'b0;
+    join_none
 
     repeat (2) @(negedge clk);
     watching = 1'b1;

@@ -209,7 +209,9 @@ module fr_fec_tb;
     string       test_name;
     int unsigned seed;
     longint      start_time;
-    rst_n   = 1'b0;
+    // rst_n starts high and falls after time 0, so that the asynchronous
+    // reset sees a falling edge before the first clock
+    rst_n   = 1'b1;
     apb_req = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "fec_smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -136,7 +136,8 @@ module tb_cal_regs;
   // Register file
   // --------------------------------------------------------------------------
   logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
+  // High until the first reset, which is then a falling edge
+  logic                rst_n = 1'b1;
   logic                sys_rst_n;
   fr_pkg::fr_apb_req_t apb_req = '0;
   fr_pkg::fr_apb_rsp_t apb_rsp;

@@ -73,7 +73,7 @@ module tb_fec_regs;
   // Slaves
   // --------------------------------------------------------------------------
   logic                                                clk = 1'b0;
-  logic                                                rst_n = 1'b0;
+  logic                                                rst_n = 1'b1;
   logic                                                sys_rst_n;
   fr_pkg::fr_apb_req_t                                 apb_req = '0;
   fr_pkg::fr_apb_rsp_t                                 apb_rsp           [SLAVES];
@@ -635,6 +635,10 @@ module tb_fec_regs;
       lane_state[p]  = LOCK_SEARCH;
       lane_number[p] = '0;
     end
+
+    // A falling edge of rst_n before the first clock edge, so that the
+    // synchronizer clears on it
+    #2 rst_n = 1'b0;
 
     // Reset values
     reset_block();
