@@ -30,6 +30,7 @@ module fr_fec_top
   logic sys_rst_n;
   logic dp_reset_request;
   logic dp_rst_n_in;
+  logic dp_rst_n_chain;
   logic dp_rst_n;
 
   fr_reset_sync #(
@@ -47,8 +48,14 @@ module fr_fec_top
   ) u_dp_reset (
       .clk      (clk),
       .rst_n_in (dp_rst_n_in),
-      .rst_n_out(dp_rst_n)
+      .rst_n_out(dp_rst_n_chain)
   );
+
+  // The system reset also holds the datapath reset by level. The chain alone
+  // does the same in silicon, but a two-state simulation can start with the
+  // system reset low and the chain released, and the chain's clear then sees
+  // no edge.
+  assign dp_rst_n = dp_rst_n_chain & sys_rst_n;
 
   // --------------------------------------------------------------------------
   // Registers
