@@ -637,3 +637,64 @@ that covers each.
      - Low
      - The bias is stated (section 7) and measured
      - ``fr_cal_target_loop`` at +200 and -200 ppm (``make cal-loop``)
+
+7 Resets and port timing at sign-off
+====================================
+
+The reset formation and the constraints that all three blocks share were
+worked through against the requirements' sign-off rule, with one case for
+each fault. The table below keeps the findings with the check that covers
+each.
+
+.. list-table:: Findings of the reset and port timing review
+   :header-rows: 1
+   :widths: 4 32 8 28 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - One port delay of 482 ps with neither ``-min`` nor ``-max`` is also
+       the smallest delay, so a receiver's ``rx_data`` flop driving the FEC
+       decoder's ``lane_data`` input register, one clock-to-output and a wire
+       apart, passes every hold check by about 480 ps
+     - High
+     - Smallest delays of 32 ps at the inputs and -70 ps at the outputs
+       (section 3 of ``doc/implementation.rst``), and hold repaired against
+       them in the layout
+     - The port slack lines of the layout check at WC and BC (``make pnr``)
+   * - R2
+     - A ``DP_RESET`` write landing one edge before a calibration decide edge
+       moves codes at the next edge if the clear of the decide-edge flop
+       reaches the code register after its setup window. With the clear arcs
+       not followed by the timer and every asynchronous pin cut in synthesis,
+       no report holds the path
+     - High
+     - Every stage of the layout flow follows the clear arcs, so the paths
+       from the ``DP_RESET`` register through the reset tree to data pins
+       and ports are timed and repaired
+     - The clear arc and reset slack lines of the layout check at WC and BC
+       (``make pnr``)
+   * - R3
+     - The synchronizer's output was its last stage ANDed with ``rst_n``, so
+       a low pulse on ``rst_n`` too short to clear the chain cleared and
+       released every flop behind it unsynchronized
+     - High
+     - The output is the last stage alone, and the constraints cut only the
+       paths from ``rst_n`` to and through the synchronizers' clears
+     - The layout check's count of timed paths from ``rst_n``, which must be
+       0 (``make pnr``)
+   * - R4
+     - With R3 fixed, a two-state simulation from random values can start
+       with the system reset's chain low and the datapath reset's chain
+       released. The datapath chain's clear is then low from time 0 with no
+       edge, and the datapath runs unreset at the first clock edge
+     - Medium
+     - The system reset also holds the datapath reset by level, and every
+       testbench starts with a falling edge of ``rst_n``
+     - The runs from random two-state values that start in that state
+       (``make test``): the FEC decoder's top-level runs at seeds 6 and 8
+       and four of its system runs in the simulator, the engine's system run
+       at seed 1, and six receiver runs at 128 symbols in the simulator

@@ -14,7 +14,8 @@ Implementation report
 ASAP7 RVT cells at the slow corner with the constraints of
 ``syn/fr_top.sdc``, and ``make synth SYNTH_SIZE=16`` does the same for the
 16-symbol build. The clock is 2409 ps (415.04 MHz), and every port except the
-clock has an input or output delay of a fifth of the period (482 ps). The four
+clock has a largest input or output delay of a fifth of the period (482 ps)
+and the smallest delays of section 3. The four
 histogram RAMs, and at 128 symbols the detector delay, are built from the
 platform's ``fakeregfile_128x64`` macro, read from its Liberty file. The
 hierarchy of the units is kept so that each unit can be reported on its own,
@@ -38,44 +39,44 @@ step of ``make pnr``) printed at 16 symbols.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,259
-     - 316
+     - 5,282
+     - 314
    * - ``fr_ingress``
-     - 61,011
-     - 227
+     - 60,972
+     - 194
    * - ``fr_ffe``
-     - 180,251
-     - 152
+     - 180,588
+     - 241
    * - ``fr_dfe``
-     - 54,957
-     - 484
+     - 55,046
+     - 453
    * - ``fr_decode``
-     - 2,069
-     - 1,556
+     - 2,070
+     - 1,317
    * - ``fr_prbs_check``
-     - 2,146
-     - 481
+     - 2,153
+     - 446
    * - ``fr_cdr``
-     - 22,554
-     - 88
+     - 22,490
+     - 159
    * - ``fr_mlse``
-     - 816,391
-     - 156
+     - 815,095
+     - 160
    * - ``fr_adapt``
-     - 7,263
-     - 617
+     - 7,184
+     - 614
    * - ``fr_hist``
-     - 1,913
-     - 352
+     - 1,917
+     - 413
    * - Top-level glue and detector delay
-     - 551
-     - 361
+     - 553
+     - 456
    * - Total
-     - 1,154,365
-     - 88
+     - 1,153,350
+     - 159
 
-The layout estimate gave a worst slack of 9 ps at 128 symbols, and the run
-took 275 s on four threads. The glue holds the five register file macros of
+The layout estimate gave a worst slack of 35 ps at 128 symbols, and the run
+took 448 s on four threads. The glue holds the five register file macros of
 the detector delay, so the build carries nine macros in all.
 
 .. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
@@ -85,60 +86,89 @@ the detector delay, so the build carries nine macros in all.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,416
-     - 84
+     - 5,379
+     - 336
    * - ``fr_ingress``
-     - 11,759
-     - 215
+     - 11,749
+     - 296
    * - ``fr_ffe``
-     - 23,421
-     - 281
+     - 23,354
+     - 236
    * - ``fr_dfe``
-     - 7,346
-     - 1,075
+     - 7,376
+     - 1,081
    * - ``fr_decode``
-     - 269
-     - 1,365
+     - 256
+     - 1,481
    * - ``fr_prbs_check``
-     - 662
-     - 746
+     - 649
+     - 784
    * - ``fr_cdr``
-     - 3,629
-     - 320
+     - 3,645
+     - 244
    * - ``fr_mlse``
-     - 112,534
-     - 271
+     - 112,694
+     - 219
    * - ``fr_adapt``
-     - 4,127
-     - 516
+     - 4,130
+     - 540
    * - ``fr_hist``
-     - 1,225
-     - 136
+     - 1,251
+     - 205
    * - Top-level glue and detector delay
-     - 8,265
-     - 419
+     - 8,049
+     - 360
    * - Total
-     - 178,653
-     - 84
+     - 178,532
+     - 205
 
-The layout estimate gave a worst slack of 124 ps at 16 symbols, and the run
-took 47 s on four threads. The detector delay is held in flops at this size,
+The layout estimate gave a worst slack of 140 ps at 16 symbols, and the run
+took 37 s on five threads. The detector delay is held in flops at this size,
 and the four histogram macros are the only macros. The MLSE has one block at
 this size against eight at 128 symbols.
 
 3 Layout
 ========
 
-``make pnr`` takes two builds whole through synthesis and then through the
+``make pnr`` takes three builds whole through synthesis and then through the
 OpenROAD flow scripts on ASAP7, at the WC and BC corners: the receiver at 16
-symbols (``make pnr-layout``) and the FEC decoder at two lanes (``make
-fec-pnr-layout``). Both read ``syn/config.mk`` and the constraints of ``make
-synth``. The make target gives the config the top module, the nickname, the
-synthesized netlist and the macro placement script (``FR_DESIGN``,
+symbols (``make pnr-layout``), the FEC decoder at two lanes (``make
+fec-pnr-layout``) and the calibration engine at 128 symbols (``make
+cal-pnr-layout``). All three read ``syn/config.mk`` and the constraints of
+``make synth``. The make target gives the config the top module, the nickname,
+the synthesized netlist and the macro placement script (``FR_DESIGN``,
 ``FR_NICKNAME``, ``FR_NETLIST`` and ``FR_MACROS``), and every other setting is
 shared. The reset nets are timed from placement on. A script
 (``syn/check_layout.py``) reads the flow's reports and fails on any miss or on
 a report or section that it cannot read.
+
+The far side of every port is a register on the same clock. The constraints
+give each port a largest delay of 482 ps and a smallest delay that stands for
+that register at its fastest. The smallest input delay is 32 ps, the least
+clock-to-output time of ``DFFHQNx1_ASAP7_75t_R`` at the BC corner, and the
+smallest output delay is -70 ps, minus the largest hold time of the same flop
+at either corner (69.2 ps at WC). The flow repairs hold against these delays,
+so the port hold figures below cover the first and last stage of every port.
+
+A ``DP_RESET`` write clears the datapath flops in the clock in which it lands,
+through the clear of the datapath reset synchronizer and the reset tree, and
+the registers that load from those flops at the next edge must see the
+cleared values. These paths are timed, and the loads are not qualified with
+the synchronous reset request. Every stage of the flow that times or repairs
+the layout follows the clear and preset arcs of the flops
+(``syn/clear_arcs.tcl``, set as the stages' hooks in ``syn/config.mk``), so a
+path from the ``DP_RESET`` register through the clear arcs to a data pin or a
+port is checked and repaired at both corners like any other path. ``rst_n``
+reaches only the clears of the system reset synchronizer, and the constraints
+cut only its paths to and through them.
+
+Besides the worst setup and hold slack of each corner, the report of every
+layout (``syn/signoff.tcl``) gives the worst slack of the paths from the
+inputs and to the outputs, whether the timer followed the clear arcs, the
+number of timed paths from ``rst_n``, and the worst slack of the paths through
+the clear arc of the datapath reset synchronizer. The check fails on a
+negative slack of any of them, on a kind of path that has no timed path, on
+clear arcs not followed and on any timed path from ``rst_n``.
 
 3.1 Receiver
 ------------
@@ -155,25 +185,37 @@ The table below gives the figures that the check printed for this release.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 194,545, of which 4 are macros
+     - 200,116, of which 4 are macros
    * - Cell area and core area
-     - 28,169 um2 and 53,817 um2 (52.3 percent)
+     - 28,727 um2 and 53,829 um2 (53.4 percent)
    * - Signal nets and unrouted nets
-     - 214,774 and 0
+     - 220,368 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 736.2 ps and 1,103.1 ps
+     - 242.6 ps and 871.8 ps
    * - Worst hold slack, WC and BC
-     - 51.8 ps and 19.4 ps
+     - 49.5 ps and 21.4 ps
+   * - Worst hold slack from the inputs, WC and BC
+     - 133.3 ps and 44.3 ps
+   * - Worst hold slack to the outputs, WC and BC
+     - 133.3 ps and 44.9 ps
+   * - Worst setup slack through the datapath reset's clear arcs, WC and BC
+     - 295.3 ps and 1,092.5 ps
+   * - Worst hold slack through the datapath reset's clear arcs, WC and BC
+     - 215.9 ps and 99.9 ps
+   * - Timed paths from ``rst_n``
+     - 0
    * - Flow run time
-     - 3.9 min on eight cores
+     - 3.0 min on five cores
 
-The equivalence check proves the synthesized and the routed netlist equal to
-the RTL from reset (``make pnr``, 10 min in all on eight cores). The
-synthesized netlist also passes a locked slicer-mode run against the model in
-the simulator, and from unknown state it leaves reset with every control
-output and every readable register known.
+The worst setup path at WC runs from an APB input to ``pslverr``, which the
+register slave forms from the request in the same clock, so both port delays
+and the hold buffers of the inputs lie on it. The equivalence
+check proves the synthesized and the routed netlist equal to the RTL from
+reset. The synthesized netlist also passes a locked slicer-mode run against
+the model in the simulator, and from unknown state it leaves reset with every
+control output and every readable register known.
 
 3.2 FEC decoder
 ---------------
@@ -203,24 +245,79 @@ The table below gives the figures that the check printed for this release.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 343,340, of which 19 are macros
+     - 361,316, of which 19 are macros
    * - Cell area and core area
-     - 50,651 um2 and 95,624 um2 (53.0 percent)
+     - 51,931 um2 and 95,641 um2 (54.3 percent)
    * - Signal nets and unrouted nets
-     - 346,240 and 0
+     - 364,216 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 600.7 ps and 1,069.0 ps
+     - 125.5 ps and 850.0 ps
    * - Worst hold slack, WC and BC
-     - 38.1 ps and 14.4 ps
+     - 42.3 ps and 14.2 ps
+   * - Worst hold slack from the inputs, WC and BC
+     - 119.0 ps and 39.7 ps
+   * - Worst hold slack to the outputs, WC and BC
+     - 119.0 ps and 39.7 ps
+   * - Worst setup slack through the datapath reset's clear arcs, WC and BC
+     - 553.9 ps and 1,205.0 ps
+   * - Worst hold slack through the datapath reset's clear arcs, WC and BC
+     - 182.3 ps and 83.7 ps
+   * - Timed paths from ``rst_n``
+     - 0
    * - Flow run time
-     - 18.4 min on six cores of a shared machine
+     - 12.5 min on five cores
 
-The worst setup path at WC ends in the syndrome unit's word sum, and the worst
-hold path at BC at a write data pin of a deskew FIFO macro. The equivalence
-check and the simulation of the FEC decoder's netlists are not part of these
-figures.
+The worst setup path at WC runs from an APB input into the settings of the
+register file, and the worst hold path at BC ends at a write data pin of a
+deskew FIFO macro. The equivalence check and the simulation of the FEC
+decoder's netlists are not part of these figures.
+
+3.3 Calibration engine
+----------------------
+
+The engine holds no macro and is laid out whole at 128 symbols (``make
+cal-pnr-layout``). The table below gives the figures that the check printed
+for this release.
+
+.. list-table:: Layout of the 128-symbol calibration engine
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, without taps and fillers
+     - 18,929, no macro
+   * - Cell area and core area
+     - 2,640 um2 and 4,252 um2 (62.1 percent)
+   * - Signal nets and unrouted nets
+     - 20,410 and 0
+   * - Router DRC violations
+     - 0
+   * - Worst setup slack, WC and BC
+     - 392.5 ps and 1,008.2 ps
+   * - Worst hold slack, WC and BC
+     - 38.3 ps and 16.2 ps
+   * - Worst hold slack from the inputs, WC and BC
+     - 38.3 ps and 16.2 ps
+   * - Worst hold slack to the outputs, WC and BC
+     - 128.3 ps and 41.6 ps
+   * - Worst setup slack through the datapath reset's clear arcs, WC and BC
+     - 392.5 ps and 1,346.2 ps
+   * - Worst hold slack through the datapath reset's clear arcs, WC and BC
+     - 173.7 ps and 82.9 ps
+   * - Timed paths from ``rst_n``
+     - 0
+   * - Flow run time
+     - 0.7 min on five cores
+
+The synthesized and the routed netlist are proved equal to the RTL, and the
+synthesized netlist passes a bit-exact run and a register run against the
+model in the simulator and the reset test from unknown state.
+
+The whole of ``make pnr`` (three blocks: synthesis, layout, checks,
+equivalence and netlist tests) passed in 31.5 min on five cores, while the
+test suite ran on three more.
 
 4 Timing fixes
 ==============
@@ -263,7 +360,7 @@ each was fixed in the RTL with no change of latency.
 
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
-units. The layout estimate of the whole 128-symbol build leaves 9 ps.
+units. The layout estimate of the whole 128-symbol build leaves 35 ps.
 
 5 FEC decoder
 =============
@@ -359,7 +456,8 @@ with 600.7 ps to spare (section 3.2).
 ``make cal-synth`` synthesizes the calibration engine at 128 symbols
 (``rtl/fr_cal_top_128.f``) for the same cells, corner, clock and constraints
 as the receiver, with the hierarchy of its four units kept. The engine has no
-RAM. The table below gives the figures that it printed.
+RAM. The table below gives the figures that it printed as the synthesis step of
+``make pnr`` (``cal-pnr-synth``).
 
 .. list-table:: Calibration engine synthesis at 128 symbols
    :header-rows: 1
@@ -368,25 +466,25 @@ RAM. The table below gives the figures that it printed.
      - Cells
      - Worst slack (ps)
    * - ``fr_cal_regs``
-     - 4,246
-     - 97
+     - 4,232
+     - 220
    * - ``fr_cal_sign``
-     - 3,423
-     - 382
+     - 3,428
+     - 433
    * - ``fr_cal_correlate``
-     - 1,173
-     - 620
+     - 1,187
+     - 710
    * - ``fr_cal_update``
-     - 3,713
-     - 713
+     - 3,807
+     - 727
    * - Top-level glue
-     - 16
-     - 558
+     - 13
+     - 447
    * - Whole engine
-     - 12,571
-     - 97
+     - 12,667
+     - 220
 
-The layout estimate of synthesis leaves 81 ps on the whole engine. One change
+The layout estimate of synthesis leaves 28 ps on the whole engine. One change
 was made in the RTL for timing. The first synthesis missed the clock by 25 ps
 on the path from the common-mode hold through the new codes, the rail
 compares and the saturation count into the register file's saturating
