@@ -692,8 +692,8 @@ each.
        released. The datapath chain's clear is then low from time 0 with no
        edge, and the datapath runs unreset at the first clock edge
      - Medium
-     - The system reset also holds the datapath reset by level, and every
-       testbench starts with a falling edge of ``rst_n``
+     - The datapath reset also follows its synchronizer's clear by level,
+       and every testbench starts with a falling edge of ``rst_n``
      - The runs from random two-state values that start in that state
        (``make test``): the FEC decoder's top-level runs at seeds 6 and 8
        and four of its system runs in the simulator, the engine's system run

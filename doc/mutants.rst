@@ -222,7 +222,7 @@ same shares and the same 30 lines:
 ``make mutant-draw`` prints the draw again from the present RTL. It gives the
 same lines only while the candidates of every unit are unchanged.
 The table gives each line's number in the present RTL. Mutant 30 moved from
-line 291 to 299 of ``fr_top.sv`` when the clock recovery gained the line code
+line 291 to 298 of ``fr_top.sv`` when the clock recovery gained the line code
 of each word as a port and the datapath reset gained its hold by the system
 reset, and the other lines have not moved.
 
@@ -602,7 +602,7 @@ sit in the clock recovery files.
    * - 30
      - ``top``
      - datapath
-     - ``fr_top.sv:299``
+     - ``fr_top.sv:298``
      - ``adapt_live.mlse_a   = cfg.dp.mlse_a;``
      - ``adapt_live.mlse_a   = cfg.dp.dfe_h1;``
      - ``tb16/tb_adapt_apply_mlse:1``

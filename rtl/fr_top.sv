@@ -46,11 +46,10 @@ module fr_top
       .rst_n_out(dp_rst_n_chain)
   );
 
-  // The system reset also holds the datapath reset by level. The chain alone
-  // does the same in silicon, but a two-state simulation can start with the
-  // system reset low and the chain released, and the chain's clear then sees
-  // no edge.
-  assign dp_rst_n = dp_rst_n_chain & sys_rst_n;
+  // The datapath reset also follows its synchronizer's clear by level. The
+  // chain alone does the same in silicon, but a two-state simulation can start
+  // with the clear low and the chain released, and the clear then sees no edge.
+  assign dp_rst_n = dp_rst_n_chain & dp_rst_n_in;
 
   // --------------------------------------------------------------------------
   // Registers
