@@ -39,44 +39,44 @@ step of ``make pnr``) printed at 16 symbols.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,282
-     - 314
+     - 5,269
+     - 268
    * - ``fr_ingress``
-     - 60,972
-     - 194
+     - 60,898
+     - 307
    * - ``fr_ffe``
-     - 180,588
-     - 241
+     - 180,272
+     - 172
    * - ``fr_dfe``
-     - 55,046
-     - 453
+     - 54,791
+     - 414
    * - ``fr_decode``
      - 2,070
-     - 1,317
+     - 1,511
    * - ``fr_prbs_check``
-     - 2,153
-     - 446
+     - 2,143
+     - 232
    * - ``fr_cdr``
-     - 22,490
-     - 159
+     - 22,507
+     - 122
    * - ``fr_mlse``
-     - 815,095
+     - 816,290
      - 160
    * - ``fr_adapt``
-     - 7,184
-     - 614
+     - 7,228
+     - 463
    * - ``fr_hist``
-     - 1,917
-     - 413
+     - 1,891
+     - 457
    * - Top-level glue and detector delay
-     - 553
-     - 456
+     - 511
+     - 224
    * - Total
-     - 1,153,350
-     - 159
+     - 1,153,870
+     - 122
 
-The layout estimate gave a worst slack of 35 ps at 128 symbols, and the run
-took 448 s on four threads. The glue holds the five register file macros of
+The layout estimate gave a worst slack of 47 ps at 128 symbols, and the run
+took 639 s on two threads. The glue holds the five register file macros of
 the detector delay, so the build carries nine macros in all.
 
 .. list-table:: Synthesis at 16 symbols, slow corner, 2409 ps
@@ -86,44 +86,44 @@ the detector delay, so the build carries nine macros in all.
      - Cells
      - Worst slack (ps)
    * - ``fr_regs``
-     - 5,379
-     - 336
+     - 5,421
+     - 320
    * - ``fr_ingress``
-     - 11,749
-     - 296
+     - 11,782
+     - 213
    * - ``fr_ffe``
-     - 23,354
-     - 236
+     - 23,478
+     - 301
    * - ``fr_dfe``
-     - 7,376
-     - 1,081
+     - 7,375
+     - 990
    * - ``fr_decode``
      - 256
-     - 1,481
+     - 1,345
    * - ``fr_prbs_check``
-     - 649
-     - 784
+     - 651
+     - 943
    * - ``fr_cdr``
-     - 3,645
-     - 244
+     - 3,618
+     - 313
    * - ``fr_mlse``
-     - 112,694
-     - 219
+     - 112,709
+     - 258
    * - ``fr_adapt``
-     - 4,130
-     - 540
+     - 4,119
+     - 513
    * - ``fr_hist``
-     - 1,251
-     - 205
+     - 1,254
+     - 563
    * - Top-level glue and detector delay
-     - 8,049
-     - 360
+     - 8,247
+     - 401
    * - Total
-     - 178,532
-     - 205
+     - 178,910
+     - 213
 
-The layout estimate gave a worst slack of 140 ps at 16 symbols, and the run
-took 37 s on five threads. The detector delay is held in flops at this size,
+The layout estimate gave a worst slack of 36 ps at 16 symbols, and the run
+took 35 s on four threads. The detector delay is held in flops at this size,
 and the four histogram macros are the only macros. The MLSE has one block at
 this size against eight at 128 symbols.
 
@@ -185,31 +185,31 @@ The table below gives the figures that the check printed for this release.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 200,116, of which 4 are macros
+     - 201,568, of which 4 are macros
    * - Cell area and core area
-     - 28,727 um2 and 53,829 um2 (53.4 percent)
+     - 28,857 um2 and 53,842 um2 (53.6 percent)
    * - Signal nets and unrouted nets
-     - 220,368 and 0
+     - 221,804 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 242.6 ps and 871.8 ps
+     - 142.8 ps and 820.8 ps
    * - Worst hold slack, WC and BC
-     - 49.5 ps and 21.4 ps
+     - 48.0 ps and 22.6 ps
    * - Worst hold slack from the inputs, WC and BC
-     - 133.3 ps and 44.3 ps
+     - 133.5 ps and 45.9 ps
    * - Worst hold slack to the outputs, WC and BC
-     - 133.3 ps and 44.9 ps
+     - 133.5 ps and 45.9 ps
    * - Worst setup slack through the datapath reset's clear arcs, WC and BC
-     - 295.3 ps and 1,092.5 ps
+     - 251.8 ps and 1,071.1 ps
    * - Worst hold slack through the datapath reset's clear arcs, WC and BC
-     - 215.9 ps and 99.9 ps
+     - 213.9 ps and 98.8 ps
    * - Timed paths from ``rst_n``
      - 0
    * - Flow run time
-     - 3.0 min on five cores
+     - 6.5 min on four cores
 
-The worst setup path at WC runs from an APB input to ``pslverr``, which the
+The worst setup path at WC runs from an APB input to ``prdata``, which the
 register slave forms from the request in the same clock, so both port delays
 and the hold buffers of the inputs lie on it. The equivalence
 check proves the synthesized and the routed netlist equal to the RTL from
@@ -220,7 +220,7 @@ control output and every readable register known.
 3.2 FEC decoder
 ---------------
 
-The four-lane build holds 583,231 cells, so the two-lane build
+The four-lane build holds 583,176 cells, so the two-lane build
 (``rtl/fr_fec_top_2.f``) is laid out instead. ``make fec-pnr-synth`` runs
 ``make fec-synth FEC_SYNTH_SIZE=2`` with the inner stages kept for the
 equivalence check. The build holds 19 register file macros: four for the
@@ -245,29 +245,29 @@ The table below gives the figures that the check printed for this release.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 361,316, of which 19 are macros
+     - 367,294, of which 19 are macros
    * - Cell area and core area
-     - 51,931 um2 and 95,641 um2 (54.3 percent)
+     - 52,235 um2 and 95,641 um2 (54.6 percent)
    * - Signal nets and unrouted nets
-     - 364,216 and 0
+     - 370,194 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 125.5 ps and 850.0 ps
+     - 288.8 ps and 920.6 ps
    * - Worst hold slack, WC and BC
-     - 42.3 ps and 14.2 ps
+     - 44.8 ps and 15.1 ps
    * - Worst hold slack from the inputs, WC and BC
-     - 119.0 ps and 39.7 ps
+     - 130.3 ps and 43.5 ps
    * - Worst hold slack to the outputs, WC and BC
-     - 119.0 ps and 39.7 ps
+     - 132.9 ps and 43.5 ps
    * - Worst setup slack through the datapath reset's clear arcs, WC and BC
-     - 553.9 ps and 1,205.0 ps
+     - 497.4 ps and 1,186.0 ps
    * - Worst hold slack through the datapath reset's clear arcs, WC and BC
-     - 182.3 ps and 83.7 ps
+     - 209.7 ps and 97.3 ps
    * - Timed paths from ``rst_n``
      - 0
    * - Flow run time
-     - 12.5 min on five cores
+     - 23.5 min on four cores of a shared machine
 
 The worst setup path at WC runs from an APB input into the settings of the
 register file, and the worst hold path at BC ends at a write data pin of a
@@ -287,37 +287,39 @@ for this release.
    * - Figure
      - Value
    * - Cells, without taps and fillers
-     - 18,929, no macro
+     - 18,103, no macro
    * - Cell area and core area
-     - 2,640 um2 and 4,252 um2 (62.1 percent)
+     - 2,633 um2 and 4,252 um2 (61.9 percent)
    * - Signal nets and unrouted nets
-     - 20,410 and 0
+     - 19,593 and 0
    * - Router DRC violations
      - 0
    * - Worst setup slack, WC and BC
-     - 392.5 ps and 1,008.2 ps
+     - 378.7 ps and 1,014.9 ps
    * - Worst hold slack, WC and BC
-     - 38.3 ps and 16.2 ps
+     - 36.2 ps and 21.0 ps
    * - Worst hold slack from the inputs, WC and BC
-     - 38.3 ps and 16.2 ps
+     - 36.2 ps and 21.0 ps
    * - Worst hold slack to the outputs, WC and BC
-     - 128.3 ps and 41.6 ps
+     - 138.3 ps and 44.4 ps
    * - Worst setup slack through the datapath reset's clear arcs, WC and BC
-     - 392.5 ps and 1,346.2 ps
+     - 378.7 ps and 1,346.8 ps
    * - Worst hold slack through the datapath reset's clear arcs, WC and BC
-     - 173.7 ps and 82.9 ps
+     - 213.0 ps and 101.9 ps
    * - Timed paths from ``rst_n``
      - 0
    * - Flow run time
-     - 0.7 min on five cores
+     - 0.5 min on four cores
 
 The synthesized and the routed netlist are proved equal to the RTL, and the
 synthesized netlist passes a bit-exact run and a register run against the
 model in the simulator and the reset test from unknown state.
 
-The whole of ``make pnr`` (three blocks: synthesis, layout, checks,
-equivalence and netlist tests) passed in 31.5 min on five cores, while the
-test suite ran on three more.
+Every step of ``make pnr`` (three blocks: synthesis, layout, checks,
+equivalence and netlist tests) passed on one commit, with four cores beside a
+CI run. The receiver's steps ran in one ``make pnr``, which then stopped on a
+full disk in the FEC decoder's layout, and the FEC decoder's and the engine's
+steps in ``make fec-pnr cal-pnr``.
 
 4 Timing fixes
 ==============
@@ -360,7 +362,7 @@ each was fixed in the RTL with no change of latency.
 
 Wire estimates grow with the size of the build, so the same unit shows less
 slack in the 1.2 million cell build than when it is synthesized with fewer
-units. The layout estimate of the whole 128-symbol build leaves 35 ps.
+units. The layout estimate of the whole 128-symbol build leaves 47 ps.
 
 5 FEC decoder
 =============
@@ -382,24 +384,24 @@ register endpoints with ideal clocks.
      - Worst slack (ps)
    * - ``fr_fec_regs``
      - 1
-     - 9,997
+     - 10,279
      - 0
-     - 360
+     - 362
    * - ``fr_fec_lock``
      - 4
      - 9,585
      - 0
-     - 483
+     - 487
    * - ``fr_fec_deskew``
      - 1
-     - 23,808
+     - 23,701
      - 16
-     - 449
+     - 466
    * - ``fr_fec_gearbox``
      - 1
-     - 17,433
+     - 17,359
      - 0
-     - 363
+     - 238
    * - ``fr_fec_syndrome``
      - 2
      - 36,973
@@ -417,12 +419,12 @@ register endpoints with ideal clocks.
      - 129
    * - ``fr_fec_correct``
      - 1
-     - 12,726
+     - 12,575
      - 22
-     - 940
+     - 942
    * - Total
      -
-     - 583,231
+     - 583,176
      - 38
      - 129
 
@@ -445,10 +447,10 @@ while idle so that no hold select sits in the loop. The syndrome unit loads
 its word sum every clock.
 
 At two lanes (``make fec-synth FEC_SYNTH_SIZE=2``, the synthesis step of the
-layout) the build holds 309,088 cells, of which 29,731 are registers and 19 are
+layout) the build holds 309,312 cells, of which 29,731 are registers and 19 are
 macros, with a worst register-endpoint slack of 232 ps in the Chien unit. The
 layout estimate of synthesis gave -11 ps there, and the layout meets timing
-with 600.7 ps to spare (section 3.2).
+with 288.8 ps to spare (section 3.2).
 
 6 Calibration engine
 ====================
@@ -467,24 +469,24 @@ RAM. The table below gives the figures that it printed as the synthesis step of
      - Worst slack (ps)
    * - ``fr_cal_regs``
      - 4,232
-     - 220
+     - 179
    * - ``fr_cal_sign``
-     - 3,428
-     - 433
+     - 3,423
+     - 420
    * - ``fr_cal_correlate``
-     - 1,187
-     - 710
+     - 1,186
+     - 651
    * - ``fr_cal_update``
-     - 3,807
-     - 727
+     - 3,820
+     - 719
    * - Top-level glue
-     - 13
-     - 447
+     - 14
+     - 438
    * - Whole engine
-     - 12,667
-     - 220
+     - 12,675
+     - 179
 
-The layout estimate of synthesis leaves 28 ps on the whole engine. One change
+The layout estimate of synthesis leaves 107 ps on the whole engine. One change
 was made in the RTL for timing. The first synthesis missed the clock by 25 ps
 on the path from the common-mode hold through the new codes, the rail
 compares and the saturation count into the register file's saturating

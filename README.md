@@ -126,10 +126,10 @@ Each figure below names the make target that measured it.
 | DFE thresholds and post-cursor terms of every word come from the settings of that word | Proved by k-induction (depth 3) on the FFE and DFE at 4 symbols with the settings, valid words and datapath reset free, with a cover task | `make formal` |
 | Line and branch coverage, merged over the Verilator runs of the 16-symbol top level and the unit testbenches | 1,721 of 1,721 lines and 515 of 515 branches (100.0%) in every RTL file after the exclusions of `dv/cover/exclusions` (assertion code and constant functions, each with its reason), and 178 of 178 cover points hit | `make coverage` |
 | Mutation test, 32 planted one-line RTL faults (30 shared among the units by size, 15 control and 15 datapath, and 2 control faults kept from the first draw) | 29 killed by their tests, 1 proved equivalent and 2 waived as reset values that no decision reads | `make mutants` |
-| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,153,350 cells (815,095 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 159 ps (`fr_cdr`), layout estimate 35 ps | `make synth` |
-| Synthesis at 16 symbols, same corner and clock | 178,532 cells and 4 macros, worst register-endpoint slack 205 ps (`fr_hist`), layout estimate 140 ps | `make synth SYNTH_SIZE=16` (the synthesis step of `make pnr`) |
-| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, largest and smallest delays on every port, clear arcs followed | 200,116 cells (4 macros), 28,727 um2 of cells in a 53,829 um2 core (53.4%), every net routed, 0 router DRC violations, worst setup slack 242.6 ps at WC and 871.8 ps at BC, worst hold slack 49.5 ps at WC and 21.4 ps at BC (from the inputs 133.3 ps and 44.3 ps, to the outputs 133.3 ps and 44.9 ps), through the datapath reset's clear arcs setup 295.3 ps and 1,092.5 ps and hold 215.9 ps and 99.9 ps, no timed path from `rst_n`, flow 3.0 min on five cores | `make pnr` (`pnr-layout`) |
-| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, 107 s and 110 s | `make pnr` (`pnr-equiv`) |
+| Synthesis at 128 symbols with every unit, ASAP7 RVT slow corner, 2409 ps | 1,153,870 cells (816,290 in the MLSE) and 9 register-file macros (4 for the histogram, 5 for the detector delay), worst register-endpoint slack 122 ps (`fr_cdr`), layout estimate 47 ps | `make synth` |
+| Synthesis at 16 symbols, same corner and clock | 178,910 cells and 4 macros, worst register-endpoint slack 213 ps (`fr_ingress`), layout estimate 36 ps | `make synth SYNTH_SIZE=16` (the synthesis step of `make pnr`) |
+| Layout of the 16-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, largest and smallest delays on every port, clear arcs followed | 201,568 cells (4 macros), 28,857 um2 of cells in a 53,842 um2 core (53.6%), every net routed, 0 router DRC violations, worst setup slack 142.8 ps at WC and 820.8 ps at BC, worst hold slack 48.0 ps at WC and 22.6 ps at BC (from the inputs and to the outputs 133.5 ps and 45.9 ps), through the datapath reset's clear arcs setup 251.8 ps and 1,071.1 ps and hold 213.9 ps and 98.8 ps, no timed path from `rst_n`, flow 6.5 min on four cores | `make pnr` (`pnr-layout`) |
+| Equivalence of the synthesized and the routed 16-symbol netlists to the RTL | Both proved equal (exit 0) from reset, 154 s and 140 s | `make pnr` (`pnr-equiv`) |
 | Synthesized 16-symbol netlist in the simulator from unknown state | `tb_lock_minus:1` (a locked slicer-mode run with traffic) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `rx_valid`, `pi_code`, `pready` and `pslverr` known at every edge from reset and reads every readable register and all 1,024 histogram bins (1,078 reads) with no unknown bit | `make pnr` (`pnr-netlist`) |
 | The receiver's share of a CI run on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME), read from the phases of the whole two-core run (section FEC decoder, measured results) | 45 min 48 s (target 60 minutes): lint 3 min 0 s, test 36 min 59 s, elaboration and coverage 8 s, proofs 1 min 45 s, mutants 3 min 56 s | `.ci/run` |
 
@@ -148,7 +148,7 @@ missed target and every known weakness, one line each.
 | Vote noise margin | Weakness | In the loop simulation of the model (`dv/model/fr_target_noise.c`, run by hand outside `make`), with every loop setting at its reset value, 8 seeds at +-200 ppm, the lock target is met on every seed up to a slicer SER of 1.2e-2 at 128 symbols (1 of 8 at 1.7e-2, none above) and 8.1e-3 at 16 symbols (7 of 8 at 1.3e-2, 5 of 8 at 2.4e-2, 1 of 8 at 3.2e-2) |
 | NRZ acquisition with `PAM4_ONLY` cleared at 128 symbols | Weakness | In the loop simulation 0 of 8 seeds lock in NRZ within 3,000 clocks at +-200 ppm with `PAM4_ONLY` cleared from the start, because NRZ passages last 4 to 6 words against `VOTE_WORDS` of 8. With a lower `VOTE_WORDS` the phase stalls about 0.3 UI off. `tb_cdr_line_code_toggle` therefore locks with the bit set and clears it before the first switch |
 | 16-symbol lock margin | Weakness | In the loop simulation one seed with 0.5 UI of jitter at 200 kHz and -200 ppm held 1/16 UI only from clock 3,143 (the lock target is stated at 128 symbols) |
-| Timing margin at 128 symbols | Weakness | Every unit keeps at least 159 ps at its register endpoints in `make synth` (`fr_cdr`), and the synthesis tool's layout estimate leaves 35 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
+| Timing margin at 128 symbols | Weakness | Every unit keeps at least 122 ps at its register endpoints in `make synth` (`fr_cdr`), and the synthesis tool's layout estimate leaves 47 ps on the whole 128-symbol build, which is synthesized and timed but not laid out |
 | MLSE spread bound | Weakness | The 12,288 bound of the specification cannot be reached by a real sample stream. `tb_mlse_spread` reaches 8,395, the largest for one change of `a` on constant full-scale samples, and a local search over the period-8 patterns that the AFE path can deliver found nothing larger |
 | MLSE proof | Weakness | The proofs cover one step of `fr_mlse_acs` and the ranges of the branch terms for every `a` and sample. How `fr_mlse` and `fr_mlse_block` form each step's inputs is checked in simulation by `a_step_bound`, `a_step_sources`, `a_step_squares` and `a_step_start`. A k-induction proof of the step inputs at 16 symbols did not finish within 5 minutes, and the block's decisions are not compared with a reference Viterbi |
 | MLSE warm-up rules | Weakness | Faults planted in the model's rules for observations before the first word and for the first predecessor set were not caught, because the 16-step warm-up hides them |
@@ -246,12 +246,12 @@ Each figure below names the make target that measured it.
 | The FEC decoder's share of the whole two-core run below, read from its phases | 18 min 1 s (target 35 minutes): lint 20 s, test 15 min 26 s (251 top-level runs with 574 s of run time), elaboration and coverage 10 s, proofs 40 s, mutants 85 s | `.ci/run` |
 | The whole CI on a clean clone, two cores (`taskset -c 0,1`, 2 jobs, empty HOME and compiler cache, every other process kept on the other six cores) | 63 min 57 s. The run took 58 min 35 s up to the mutant step, where the FEC mutants failed on the deskew bench in the simulator (a time precision that the bench had not set, mended since). The mutant step of both blocks was then run again alone on the same two cores and passed in 5 min 22 s. The run was of an earlier commit than the present one, which differs from it in the deskew bench's build level and precision, the shared equivalence script and documents | `.ci/run`, `make -k mutants` |
 | The whole CI on a clean clone, eight idle cores (8 jobs, empty HOME and compiler cache), commit bd9a65b | Passed in 22 min 3 s (aim 30 minutes): lint 3 min, FEC tests 6 min 10 s, receiver tests 11 min 10 s, elaboration, coverage and proofs 1 min 30 s, mutants 2 min 14 s. Receiver 435 runs, FEC top level 251, decoder unit 101, the other FEC benches 34, coverage 100% of lines and branches of both blocks with every cover point hit, every proof, mutants 29 killed, 1 proved, 2 waived and 24 killed, 4 proved, 2 waived | `.ci/run` |
-| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,231 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
-| Synthesis at 2 lanes, same corner and clock | 309,254 cells and 19 register-file macros, worst register-endpoint slack 232 ps (`fr_fec_chien`), layout estimate -11 ps | `make pnr` (`fec-pnr-synth`) |
-| Layout of the two-lane build, whole, ASAP7, WC and BC corners, 2409 ps, largest and smallest delays on every port, clear arcs followed, from the receiver's config and SDC | 361,316 cells (19 macros), 51,931 um2 of cells in a 95,641 um2 core (54.3%), every net routed, 0 router DRC violations, worst setup slack 125.5 ps at WC and 850.0 ps at BC, worst hold slack 42.3 ps at WC and 14.2 ps at BC (from the inputs and to the outputs 119.0 ps and 39.7 ps), through the datapath reset's clear arcs setup 553.9 ps and 1,205.0 ps and hold 182.3 ps and 83.7 ps, no timed path from `rst_n`, flow 12.5 min on five cores | `make pnr` (`fec-pnr-layout`) |
-| Equivalence of the synthesized and the routed two-lane netlists to the RTL | Both proved equal (exit 0) from reset, 196 s and 220 s | `make pnr` (`fec-pnr-equiv`) |
+| Synthesis at 4 lanes, ASAP7 RVT slow corner, 2409 ps | 583,176 cells and 38 register-file macros, worst register-endpoint slack 129 ps (`fr_fec_chien`), layout estimate of the whole design 52 ps (-13 ps at the ports of repeated units, section 5 of `doc/implementation.rst`) | `make fec-synth` (outside CI) |
+| Synthesis at 2 lanes, same corner and clock | 309,312 cells and 19 register-file macros, worst register-endpoint slack 232 ps (`fr_fec_chien`), layout estimate -11 ps | `make pnr` (`fec-pnr-synth`) |
+| Layout of the two-lane build, whole, ASAP7, WC and BC corners, 2409 ps, largest and smallest delays on every port, clear arcs followed, from the receiver's config and SDC | 367,294 cells (19 macros), 52,235 um2 of cells in a 95,641 um2 core (54.6%), every net routed, 0 router DRC violations, worst setup slack 288.8 ps at WC and 920.6 ps at BC, worst hold slack 44.8 ps at WC and 15.1 ps at BC (from the inputs 130.3 ps and 43.5 ps, to the outputs 132.9 ps and 43.5 ps), through the datapath reset's clear arcs setup 497.4 ps and 1,186.0 ps and hold 209.7 ps and 97.3 ps, no timed path from `rst_n`, flow 23.5 min on four cores of a shared machine | `make pnr` (`fec-pnr-layout`) |
+| Equivalence of the synthesized and the routed two-lane netlists to the RTL | Both proved equal (exit 0) from reset, 261 s and 222 s | `make pnr` (`fec-pnr-equiv`) |
 | Synthesized two-lane netlist in the simulator from unknown state | `fec_random_errors:1` (91 pairs with up to 15 symbol errors a codeword, alignment and counters) passes bit-exact against the model with the kit's cell models and no delays, and `tb_reset` sees `fec_valid`, `fec_start`, `fec_marker`, `fec_uncorrectable`, `pready` and `pslverr` known at every edge from reset and reads all 39 registers twice with no unknown bit | `make pnr` (`fec-pnr-netlist`) |
-| The whole of `make pnr` (three blocks: synthesis, layout, checks, equivalence and netlist tests) | Passed in 31.5 min (1,892 s) on five cores (`JOBS=5`, `PNR_CORES=5`) while the test suite ran on three more | `make pnr` |
+| The whole of `make pnr` (three blocks: synthesis, layout, checks, equivalence and netlist tests) | Every step passed on one commit with four cores (`JOBS=4`, `PNR_CORES=4`) beside a CI run: the receiver's steps in one `make pnr`, which then stopped on a full disk in the FEC decoder's layout, and the FEC decoder's and the engine's steps in `make fec-pnr cal-pnr` | `make pnr` |
 
 ### Known issues
 
@@ -269,7 +269,7 @@ Each figure below names the make target that measured it.
 | System test coverage of the line | Weakness | The system test injects random symbol errors, single-lane bursts and corrupted markers within and beyond `MARKER.TOLERANCE` (seed 2 only), but no line slips, no run of bad markers up to `MARKER.LOSS` and no bad, good, bad sequence. Its skew reaches 88 of the 96 clocks, and a positive ppm small enough to align between slips is not run |
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
-| FEC layout size | Weakness | The four-lane build (583,231 cells) is synthesized and timed but not laid out. The two-lane build is laid out whole, and its hold slack at the fast corner is 14.2 ps, at the write data of a deskew FIFO macro |
+| FEC layout size | Weakness | The four-lane build (583,176 cells) is synthesized and timed but not laid out. The two-lane build is laid out whole, and its hold slack at the fast corner is 15.1 ps, at the write data of a deskew FIFO macro |
 | FEC netlist tests | Weakness | The synthesized two-lane netlist runs one top-level test on one seed (`fec_random_errors:1`) and the reset test. The routed netlist is checked by equivalence only. The equivalence check runs with its control rule off, because of the datapath reset synchronizer, and a data bit stuck deep in the pipeline, planted in a copy of the netlist, gave no answer within 16 minutes (a missed answer fails the target) |
 
 ## Calibration engine
@@ -354,9 +354,9 @@ mismatch on, on the receiver's loss channel at the noise of its SER 1e-4 point
 | Every new code within -256 to 255 without wrapping | Proved by k-induction (depth 1), with a cover task | `make formal` (`cal-formal`, `code`) |
 | With the engine enabled, not frozen and the guard met, an update within `SETTLE + 2^BLOCK_LOG2 + 8` edges of the start or of the last update | Proved by k-induction (depth 2) with the settings free over their widths, with a cover task that reaches the bound | `make formal` (`cal-formal`, `progress`) |
 | The code sum within `GROUPS/2` after every update from a start inside it (C3) | Undecided: no solver finished within 300 s, so the proof runs outside CI and fails. Checked in simulation by the assertion `a_sum_bound` | `make cal-formal-sum` (outside CI) |
-| Synthesis at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 12,667 cells, worst register-endpoint slack 220 ps (`fr_cal_regs`), layout estimate 28 ps | `make cal-synth` (outside CI, the synthesis step of `make pnr`) |
-| Layout of the 128-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, largest and smallest delays on every port, clear arcs followed, from the shared config and SDC | 18,929 cells (no macro), 2,640 um2 of cells in a 4,252 um2 core (62.1%), every net routed, 0 router DRC violations, worst setup slack 392.5 ps at WC and 1,008.2 ps at BC, worst hold slack 38.3 ps at WC and 16.2 ps at BC (from the inputs the same, to the outputs 128.3 ps and 41.6 ps), through the datapath reset's clear arcs setup 392.5 ps and 1,346.2 ps and hold 173.7 ps and 82.9 ps, no timed path from `rst_n`, flow 0.7 min on five cores | `make pnr` (`cal-pnr-layout`) |
-| Equivalence of the synthesized and the routed netlists to the RTL | Both proved equal (exit 0) from reset, 9 s and 11 s | `make pnr` (`cal-pnr-equiv`) |
+| Synthesis at 128 symbols, ASAP7 RVT slow corner, 2409 ps | 12,675 cells, worst register-endpoint slack 179 ps (`fr_cal_regs`), layout estimate 107 ps | `make cal-synth` (outside CI, the synthesis step of `make pnr`) |
+| Layout of the 128-symbol build, whole, ASAP7, WC and BC corners, 2409 ps, largest and smallest delays on every port, clear arcs followed, from the shared config and SDC | 18,103 cells (no macro), 2,633 um2 of cells in a 4,252 um2 core (61.9%), every net routed, 0 router DRC violations, worst setup slack 378.7 ps at WC and 1,014.9 ps at BC, worst hold slack 36.2 ps at WC and 21.0 ps at BC (from the inputs the same, to the outputs 138.3 ps and 44.4 ps), through the datapath reset's clear arcs setup 378.7 ps and 1,346.8 ps and hold 213.0 ps and 101.9 ps, no timed path from `rst_n`, flow 0.5 min on four cores | `make pnr` (`cal-pnr-layout`) |
+| Equivalence of the synthesized and the routed netlists to the RTL | Both proved equal (exit 0) from reset, 8 s and 6 s | `make pnr` (`cal-pnr-equiv`) |
 | Synthesized netlist in the simulator from unknown state | `cal_bitexact:1` (65,588 edges, the codes against the model at every edge) and `cal_random:1` (3,023 register transfers against the model) pass with the kit's cell models and no delays, and `tb_reset` sees `skew_code`, `pready` and `pslverr` known at every edge from reset and reads all 47 registers twice with no unknown bit | `make pnr` (`cal-pnr-netlist`) |
 
 ### Known issues
