@@ -270,6 +270,8 @@ Each figure below names the make target that measured it.
 | Lock latency | Weakness | The deskew relies on tags within 30 clocks of their window (the lock gives 4). At the top level `fec_lock_latency` checks only its consequence, `ALIGNED` within 31 edges of the last lane's marker check |
 | Alignment proofs | Weakness | The deskew and gearbox proofs run at 2 lanes and small widths, and the deskew proof reaches into the RTL by hierarchical names |
 | FEC layout size | Weakness | The four-lane build (583,176 cells) is synthesized and timed but not laid out. The two-lane build is laid out whole, and its hold slack at the fast corner is 15.1 ps, at the write data of a deskew FIFO macro |
+| FEC gearbox timing at four lanes | Weakness | The gearbox's control fan-out from the deskew's `out_valid` is sensitive to unrelated changes of the netlist. In `make fec-synth` at four lanes one equivalent form of the datapath reset's hold in the top level left it at -164 ps, and the present form gives 238 ps. The four-lane build is not laid out |
+| FEC build folders | Weakness | `FEC_SYSTEM_BUILD` and `FEC_UNIT_DIR` do not follow `BUILD`, so a second build folder given by `BUILD` still shares the system and decoder unit builds under `build/fec` |
 | FEC netlist tests | Weakness | The synthesized two-lane netlist runs one top-level test on one seed (`fec_random_errors:1`) and the reset test. The routed netlist is checked by equivalence only. The equivalence check runs with its control rule off, because of the datapath reset synchronizer, and a data bit stuck deep in the pipeline, planted in a copy of the netlist, gave no answer within 16 minutes (a missed answer fails the target) |
 
 ## Calibration engine
