@@ -166,7 +166,10 @@ Besides the worst setup and hold slack of each corner, the report of every
 layout (``syn/signoff.tcl``) gives the worst slack of the paths from the
 inputs and to the outputs, whether the timer followed the clear arcs, the
 number of timed paths from ``rst_n``, and the worst slack of the paths through
-the clear arc of the datapath reset synchronizer. The check fails on a
+the clear arc of the datapath reset synchronizer. The datapath reset also
+reaches the flops directly through the gate that holds it by its clear's
+level, a shorter route that the worst slack of each corner covers. The check
+fails on a
 negative slack of any of them, on a kind of path that has no timed path, on
 clear arcs not followed and on any timed path from ``rst_n``.
 

@@ -116,9 +116,10 @@ foreach corner $::env(CORNERS) {
 # ----------------------------------------------------------------------------
 # rst_n may reach the flops only through the system reset synchronizer, whose
 # paths the constraints cut, so no timed path starts at it. The datapath reset
-# asserts through the clear arc of its synchronizer's chain and then through
-# the clear arcs of the datapath flops, and those paths end at data pins and
-# ports.
+# asserts through the clear arc of its synchronizer's chain, the later of its
+# two routes, and then through the clear arcs of the datapath flops to data
+# pins and ports. Its direct route through the top level's gate is earlier and
+# is held in the slack section, like every other path.
 set reset_paths [find_timing_paths -from [get_ports rst_n] -path_delay min_max \
                    -group_path_count 100 -endpoint_path_count 1]
 puts $signoff "section reset"
