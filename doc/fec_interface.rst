@@ -141,6 +141,7 @@ The first lane word accepted after a release that lands at edge ``E`` is the
 one at edge ``E + 3``, and after ``rst_n`` the one at the fifth edge after it
 rises.
 The counters and their snapshot keep their values through a datapath reset.
+Every ``LANE_STATUS.SKEW`` returns to 0.
 After either reset every lane starts in search with the settings as they
 stand at release.
 
