@@ -223,8 +223,8 @@ same shares and the same 30 lines:
 same lines only while the candidates of every unit are unchanged.
 The table gives each line's number in the present RTL. Mutant 30 moved from
 line 291 to 298 of ``fr_top.sv`` when the clock recovery gained the line code
-of each word as a port and the datapath reset gained its hold by the system
-reset, and the other lines have not moved.
+of each word as a port and the datapath reset gained its hold by its
+synchronizer's clear, and the other lines have not moved.
 
 3.1 First draw
 --------------
