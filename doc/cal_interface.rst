@@ -578,9 +578,47 @@ last block's counts are kept by a clear.
 
 The figures below are measured in the model at 128 symbols on 8 seeds, with
 every engine setting at its reset value, on the receiver's loss channel at its
-SER 1e-4 noise point unless a row says otherwise. The detector figures come
-from ``fr_cal_target_detector`` in ``make test``, and the bias from the loop
+SER 1e-4 noise point with the sampling phase at the receiver's lock point,
+unless a row says otherwise. The detector figures come from
+``fr_cal_target_detector`` in ``make test``, and the bias from the loop
 simulation ``fr_cal_target_loop`` (``make cal-loop``, outside CI).
+
+That channel and its scene are, with amplitudes in ADC LSB, time in UI and
+the main sample of symbol ``k`` at time ``k``:
+
+- Line: independent PAM4 symbols ``a(k)``, each of -3, -1, +1 and +3 equally
+  likely.
+- Pulse: samples ``p(-1) = 0.5``, ``p(0) = 5.0``, ``p(1) = 2.5`` and
+  ``p(2) = 1.0`` for a unit of ``a``, band-limited between them:
+  ``h(t) = sum_j p(j) w(t - j)`` with
+  ``w(x) = sin(pi x)/(pi x) * (1 - (x/8)^2)^2`` for ``|x| < 8`` and 0
+  beyond. The line is ``r(t) = sum_k a(k) h(t - k)``.
+- Noise: white Gaussian, drawn afresh for every sample and added to ``r``
+  before the sub-ADC's gain and offset. The SNR is the symbol power through
+  the pulse, ``E[a^2] sum_j p(j)^2`` with ``E[a^2] = 5``, over the noise
+  power. The SER 1e-4 point is 21.14 dB, the mean over the 8 seeds (21.106
+  to 21.164 dB) of the SNR at which the receiver's fixed-point model in
+  slicer mode reaches a SER of 1e-4 on this channel with no skew and no
+  mismatch, as ``fr_target_loss`` in ``make test`` measures it. There the
+  noise is 1.118 LSB rms.
+- Sub-ADCs: sub-ADC ``g`` gives ``round(gain(g) (r + n) + offset(g))``,
+  halves rounded up and clipped to -32 to 31, with ``gain(g)`` drawn
+  uniformly in 1 +- 0.05, ``offset(g)`` uniformly in +-1 LSB and the
+  interleave order as a uniform random permutation, all by the seed.
+  ``AFE_LATENCY`` is 2.
+- Sampling: sub-ADC ``g`` samples time slot ``s`` at
+  ``t = s + phi + d(g) + c(g)/1024``, where ``d(g)`` is its skew, ``c(g)``
+  its code as applied (section 3.2) and ``phi`` is the lock point less the
+  mean of the eight skews. Skews, where drawn, are uniform in +-0.1 UI a
+  sub-ADC. The residual of a sub-ADC is ``d(g) + c(g)/1024`` less the mean
+  of that sum over the eight.
+- Lock point: the falling zero of the mean output of the receiver's
+  Mueller-Muller detector (section 6.6 of the receiver's interface
+  specification) over the sampling phase, found open loop with no skew and
+  the receiver set as software would set it for this channel (MMSE FFE taps
+  with the DFE on the first post-cursor, and trims that undo the seed's gain
+  and offset): -0.0023 to -0.0017 UI from the main sample on the 8 seeds,
+  printed by ``fr_cal_target_converge`` in ``make test``.
 
 .. list-table:: Detector figures
    :header-rows: 1

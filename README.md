@@ -335,7 +335,9 @@ Each figure below names the make target that measured it. The model targets
 run at 128 symbols on 8 fixed seeds with every engine setting at its reset
 value, skews drawn uniformly in 0.1 UI a sub-ADC, the sub-ADC gain and offset
 mismatch on, on the receiver's loss channel at the noise of its SER 1e-4 point
-(21.14 dB) with the sampling phase at the receiver's lock point.
+(21.14 dB) with the sampling phase at the receiver's lock point. Section 9 of
+`doc/cal_interface.rst` gives that channel, its noise, the mismatch and the
+lock point in full.
 
 | Result | Figure | Target |
 |---|---|---|
